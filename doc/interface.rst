@@ -1,0 +1,254 @@
+Interface
+=========
+
+Pollock-FDE detects and decodes one single-carrier uplink block per job. A job names a block by its
+16-bit block number, the active users with their modes, iteration caps and permutation banks, the
+receive antennas and the prefix length. Software pushes jobs through the register interface, the
+radio and the channel estimator stream blocks into the five input ports, and the block returns one
+bit packet per active user and exactly one status record per pushed job.
+
+The block has one clock, ``clk`` (333 MHz), and one active-low asynchronous reset, ``rst_n``.
+
+Ports
+-----
+
+========================== ===== ====== ===================================================
+port                       dir   width  use
+========================== ===== ====== ===================================================
+clk                        in    1      clock
+rst_n                      in    1      asynchronous reset, active low
+s_axi_awvalid/awready      in/out 1     AXI4-Lite write address handshake
+s_axi_awaddr               in    12     write byte address
+s_axi_awprot               in    3      ignored
+s_axi_wvalid/wready        in/out 1     write data handshake
+s_axi_wdata                in    32     write data
+s_axi_wstrb                in    4      byte strobes, see Registers
+s_axi_bvalid/bready        out/in 1     write response handshake
+s_axi_bresp                out   2      OKAY (0) or SLVERR (2)
+s_axi_arvalid/arready      in/out 1     read address handshake
+s_axi_araddr               in    12     read byte address
+s_axi_arprot               in    3      ignored
+s_axi_rvalid/rready        out/in 1     read data handshake
+s_axi_rdata                out   32     read data
+s_axi_rresp                out   2      OKAY or SLVERR
+s_axis_antN_tvalid/tready  in/out 1     antenna N sample stream (N = 0 .. 3)
+s_axis_antN_tdata          in    32     ``{Q[15:0], I[15:0]}``
+s_axis_antN_tuser          in    25     block start information, first beat only
+s_axis_antN_tlast          in    1      last beat of a block
+s_axis_est_tvalid/tready   in/out 1     channel estimate stream
+s_axis_est_tdata           in    24     ``{Q[11:0], I[11:0]}``, or the noise record
+s_axis_est_tuser           in    25     as on the antenna ports
+s_axis_est_tlast           in    1      last beat of a block
+m_axis_bits_tvalid/tready  out/in 1     decoded bit packets
+m_axis_bits_tdata          out   32     header or payload word
+m_axis_bits_tlast          out   1      last beat of a packet
+m_axis_status_tvalid/tready out/in 1    status records
+m_axis_status_tdata        out   32     record word
+m_axis_status_tlast        out   1      last word of a record
+irq                        out   1      level interrupt
+========================== ===== ====== ===================================================
+
+Input blocks
+------------
+
+A block on any input port starts with a beat whose ``tuser`` carries the start flag and the block
+number, and ends with ``tlast``. ``tuser`` is ignored on all other beats.
+
+========== ====== ===========================================================
+tuser bits field  meaning
+========== ====== ===========================================================
+0          start  first beat of a block
+16:1       number block number
+24:17      check  CRC-8 of the number: polynomial 0x07, initial value 0, the
+                  16 number bits fed from bit 15 down to bit 0, no final XOR
+========== ====== ===========================================================
+
+A start beat whose check does not match is treated as a beat inside a block, so the block is
+discarded up to the next valid start beat and, if a job was waiting for it, the job later ends as
+MISSING.
+
+An antenna block holds the cyclic prefix followed by 1,024 samples, so it has
+``prefix + 1024`` beats, with ``prefix`` from the job (16 to 128). The prefix is discarded.
+
+The estimates block has 32,769 beats. The first is the noise record, with ``tdata[19:0]`` the noise
+level ``N0`` (unsigned, in units of the estimate LSB squared) and ``tdata[23:20]`` the estimate
+exponent ``eh`` (0 to 15). Then come the estimates of the subcarriers in natural order
+``k = 0 .. 1023``, and for each subcarrier 32 beats in the order user 0 antennas 0 to 3, user 1
+antennas 0 to 3, and so on to user 7. The scale relation between samples, estimates and ``N0`` is
+given in the fixed-point specification (Scale of the block). Estimates of inactive users and
+antennas are ignored and may hold any value.
+
+Block numbers are compared by their signed 16-bit difference, so they may wrap. Block ``a`` is
+after block ``b`` when ``(a - b) mod 2^16`` is between 1 and 32,767.
+
+Binding
+~~~~~~~
+
+Jobs bind blocks in push order. Each input port serves the oldest job that has not yet finished
+with that port. For that job, a framer
+
+* captures a block whose number equals the job's if the job uses the port,
+* discards a block that is older than the job's number, and a block that the job does not use,
+* ends the job's use of the port with MISSING when it sees a newer number, and keeps that start
+  beat for the next job.
+
+A port with no job to serve discards whole blocks without backpressure, so a job must be pushed
+before the first start beat of its block. A framer applies backpressure only while it has a block
+to capture and no free sample slot (estimate slot for the estimates port). Two sample slots and
+two estimate slots exist, so one block can be received while the previous block is processed.
+
+A block that ends before ``prefix + 1024`` beats (by ``tlast`` or by a new start beat) or runs
+past them (the extra beats are discarded through ``tlast``) ends the job as MALFORMED. After reset
+and after any framing error a framer discards beats until the next valid start beat.
+
+Bit packets
+-----------
+
+Every active user of a completed job produces one packet on ``m_axis_bits``: a header word and
+then the payload words. The payload is the user's message without the CRC field (1,006 bits for
+QPSK), bit ``i`` of the payload in bit ``i mod 32`` of payload word ``i / 32``, with the last word
+padded with zeros.
+
+=========== ========== ==================================================
+header bits field      meaning
+=========== ========== ==================================================
+7:0         tag        the job's tag
+10:8        user       user index
+11          crc_ok     the user's CRC check passed
+15:12       iterations iterations run for this user (1 to 8)
+16          mode       0 QPSK, 1 16-QAM
+31:17       reserved   zero
+=========== ========== ==================================================
+
+A packet is never interleaved with another. Packets of one job leave in the order their users are
+released, and when two are ready in the same cycle the lower user index goes first. All packets of
+a job leave before its status record. A job that ends with any status other than OK or CRC sends
+no packets except one already started, which is completed.
+
+Status records
+--------------
+
+Exactly one record of four words leaves ``m_axis_status`` for every pushed job, in push order,
+whatever the job's outcome.
+
+==== ====== ==========================================================================
+word bits   field
+==== ====== ==========================================================================
+0    7:0    tag
+0    11:8   status code
+0    31:16  block number
+1    7:0    active users
+1    15:8   users whose CRC passed
+1    31:16  pivot clamps in the job's last frequency pass (saturating)
+2    31:0   iterations per user, 4 bits each, user 0 in bits 3:0
+3    31:0   cycles from the job's last input beat to its retirement (saturating), zero
+            when the job bound no input
+==== ====== ==========================================================================
+
+====== ========= ============================================================
+code   name      meaning
+====== ========= ============================================================
+0      OK        every active user's CRC passed
+1      CRC       decoding completed and at least one user failed its CRC
+2      INVALID   the descriptor failed validation, nothing was bound
+3      ABORTED   aborted by software
+4      MALFORMED an input block of the job had the wrong length
+5      MISSING   a newer block arrived on a port before the job's block
+6      TIMEOUT   the input watchdog expired
+7      WATCHDOG  the processing watchdog expired
+8      PARITY    a parity error in a buffer
+====== ========= ============================================================
+
+Registers
+---------
+
+All registers are 32 bits wide at word-aligned byte addresses. Partial writes (``wstrb`` other
+than ``4'hf``) and accesses to unmapped addresses complete with SLVERR and change nothing. Writes
+to read-only registers are ignored with OKAY. Reserved bits read as zero.
+
+======= ============= ==== =========================================================
+address name          type contents
+======= ============= ==== =========================================================
+0x000   ID            RO   0x50464445
+0x004   CTRL          RW   bit 0 enable: the framers accept blocks only while set
+0x008   STATUS        RO   4:0 jobs in the queue, 8 a job is processing,
+                           9 a job is receiving, 16 a table build is running
+0x00c   IRQ_STATUS    W1C  0 status record available, 1 push refused, 2 table write
+                           refused, 3 parity error, 4 pivot clamped, 5 table check
+                           failed
+0x010   IRQ_ENABLE    RW   same bits as IRQ_STATUS
+0x014   ABORT         WO   7:0 tag, 8 abort every job
+0x020   DESC0         RW   7:0 tag, 23:8 block number, 31:24 active users
+0x024   DESC1         RW   3:0 antenna mask, 15:8 prefix length
+0x028   DESC2..DESC5  RW   two users per register, user ``2i`` in 15:0 and user
+        (to 0x034)         ``2i + 1`` in 31:16 of DESC(2 + i): 3:0 iteration cap,
+                           7:4 permutation bank, 8 mode (0 QPSK, 1 16-QAM)
+0x038   PUSH          WO   any write pushes DESC0 to DESC5 as one job
+0x03c   PUSH_COUNT    RO   jobs pushed since reset, modulo 2^32
+0x040   PIVOT_FLOOR   RW   16:0 pivot floor, values below 16 act as 16; reset 64
+0x050   PERM_CTRL     RW   3:0 bank, 4 kind (0 bit table of 2,048 entries, 1 symbol
+                           table of 1,024 entries); writing sets the load address to
+                           0 and clears the bank's valid flag
+0x054   PERM_DATA     WO   10:0 code position of the next channel position
+0x058   PERM_COMMIT   WO   any write builds and checks the inverse of the bank
+0x05c   PERM_VALID    RO   15:0 valid flag of each bank, 31:16 kind of each bank
+0x060   TRELLIS_ADDR  RW   0 table (0 QPSK, 1 16-QAM), 7:4 state, 10:8 branch
+0x064   TRELLIS_DATA  RW   0 valid, 7:4 next state, 10:8 message symbol, 15:12 code
+                           symbol, for the entry at TRELLIS_ADDR
+0x070   CNT_JOBS      RO   status records sent
+0x074   CNT_CRC_FAIL  RO   users whose CRC failed
+0x078   CNT_PIVOT     RO   pivot clamps
+0x07c   CNT_SAT       RO   saturated inverse transform outputs
+======= ============= ==== =========================================================
+
+A push is refused with SLVERR, and IRQ_STATUS bit 1 is set, when the queue holds 16 jobs or the
+antenna mask is zero. No job exists then and no status record will follow. Every other push takes
+a queue entry. A pushed descriptor is INVALID when any of the following holds: no active user, a
+cap outside 1 to 8 for an active user, a prefix outside 16 to 128, an active user's bank that is
+not valid or whose kind does not fit the user's mode (bit table for QPSK, symbol table for
+16-QAM), a bank named by two active users, or a block number that is not after the number of the
+newest job still in the queue (the check is skipped when the queue is empty). An INVALID job binds
+no input and retires in order with status INVALID.
+
+Permutation tables are loaded through PERM_CTRL, PERM_DATA and PERM_COMMIT. Entry ``m`` is the code
+position carried by channel position ``m``. The commit builds the inverse table, which takes up
+to 2,048 cycles, and sets the bank's valid flag only if the entries form a permutation of the
+table's length. Otherwise IRQ_STATUS bit 5 is set and the bank stays invalid. A write to
+PERM_CTRL, PERM_DATA or PERM_COMMIT that concerns a bank named by a queued or active job, or that
+arrives while a build is running, is refused with SLVERR and IRQ_STATUS bit 2. The same applies to
+TRELLIS_DATA writes to a table that a queued or active job uses. Reads of TRELLIS_DATA return the
+entry at TRELLIS_ADDR.
+
+An abort by tag affects the queued or active job with that tag, or nothing if there is none.
+
+Interrupt
+---------
+
+``irq`` is high while any bit of ``IRQ_STATUS AND IRQ_ENABLE`` is set. Bit 0 is set when a
+status record leaves the block.
+
+Reset
+-----
+
+While ``rst_n`` is low every ``tready`` and ``tvalid`` output, ``s_axi_awready``, ``s_axi_wready``,
+``s_axi_arready``, ``s_axi_bvalid``, ``s_axi_rvalid`` and ``irq`` are low. The release of
+``rst_n`` is synchronized inside the block, so the ports start accepting transfers on the third
+rising edge after the release. Reset clears the job queue, every buffer's ownership, the framers
+(which then discard up to the next valid start beat), the counters and the registers, which take
+their reset values: CTRL 0, IRQ_ENABLE 0, PIVOT_FLOOR 64, every permutation bank invalid, and the
+trellis tables set to the (5,7) code for QPSK and the standard code for 16-QAM.
+
+Ordering
+--------
+
+============================================ ===============================================
+requests that meet                           outcome
+============================================ ===============================================
+AXI4-Lite read and write in the same cycle   the write takes effect first
+push when the queue is full                  refused with SLVERR, no job
+push in the cycle a status record retires    the entry is freed first, the push is taken
+two decoder lanes ready on m_axis_bits       lower user index first, packets never interleave
+status record and bit packets of one job     every packet of the job before its record
+table write while a job names the table      refused with SLVERR, the table is unchanged
+abort of a job that has retired              no effect
+============================================ ===============================================

@@ -1,0 +1,421 @@
+Microarchitecture
+=================
+
+The block is eight units under ``pfd_top``, which instantiates them and nothing else. Every unit
+runs on ``clk`` and the synchronized reset. Shared leaf modules (RAM wrappers with parity, the
+reset synchronizer, FIFOs and skid buffers) are under ``rtl/common``. Constants and bus layouts
+come from ``rtl/include/pfd_defs.vh``.
+
+.. code-block:: text
+
+   s_axi ──► pfd_ctl ──► m_axis_status, irq
+               │ jobs ▲ retire
+               ▼      │
+   s_axis_est ──────► pfd_sch ◄────────────────────────────────┐
+                     │  │  │  buffers R, Vbar, Y, vbar, H     │
+   s_axis_ant0..3 ─► pfd_fft ──fwd──► (R, Vbar)               │
+                     │  ▲ inv ──► pfd_ic (bias) ─► pfd_map ─► pfd_ilv ─► pfd_dec ─► m_axis_bits
+                     │  │                          ▲   │         │ ▲         │
+                     │  └──── Y ◄── pfd_ic ◄── pfd_slv │ soft    │ └─ext────┘
+                     └─ H, R, Vbar ──┘                 └─────────► gather ─► fwd
+
+Instance names in ``pfd_top`` are ``u_ctl``, ``u_fft``, ``u_slv``, ``u_ic``, ``u_map``, ``u_ilv``,
+``u_dec`` and ``u_sch``. Nets between units carry the name of the driving port, so every boundary
+named below can be probed in simulation as ``pfd_top.<net>``.
+
+Schedule of one block
+---------------------
+
+1. Receive. ``pfd_sch`` takes the oldest job from ``pfd_ctl`` when a sample slot is free and
+   announces it to the framers with its slot. Each framer keeps a list of announced jobs and serves
+   the oldest one it has not finished. The estimates framer in ``pfd_sch`` also needs a free
+   estimate slot and holds its port otherwise. An INVALID job is taken without a slot and is not
+   announced.
+2. Front transform. When the job's blocks are complete and the previous job has retired, the
+   forward engine transforms the job's antennas one after the other from the sample slot into
+   ``R``. The sample slot is then released.
+3. Frequency pass. For positions ``p = 0 .. 1023``, one every 2 cycles, ``pfd_sch`` presents
+   ``H``, ``R`` and ``Vbar`` of position ``p`` to ``pfd_slv`` and ``pfd_ic`` in the same cycle. The
+   pass starts when the last antenna's first output beat has been written and reads behind it.
+   ``pfd_ic`` writes ``Y`` of every active user, and the first active user's ``Y`` also streams into
+   the inverse engine.
+4. Time pass. The inverse engine transforms every active user, the first one streamed during the
+   pass and the others from ``Y`` back to back. Its output passes through the bias in ``pfd_ic`` and
+   the metric computation in ``pfd_map`` into ``pfd_ilv``, which stores it in the user's decoder lane.
+   Active users alternate between lanes in user order (the first active user on lane 0).
+5. Decode. ``pfd_ilv`` deinterleaves each user into its lane at one trellis step per cycle.
+   ``pfd_dec`` decodes, keeps the hard decisions, checks the CRC and returns extrinsic values, from
+   which ``pfd_map`` forms soft values and the variance. ``pfd_sch`` decides each user's release.
+6. Feedback (iterations after the first). For each user still iterating, ``pfd_ilv`` gathers the
+   soft values in channel order into the forward engine, which writes the user's ``Vbar``, and into
+   the time-domain soft-symbol buffer. The next frequency pass starts when every iterating user's
+   ``Vbar`` is complete or being written ahead of the reader.
+7. Retirement. When every active user is released and its packet has left, ``pfd_sch`` retires the
+   job to ``pfd_ctl``, which sends the status record and frees the queue entry when the record has
+   left.
+
+Cycle budget
+~~~~~~~~~~~~
+
+Eight QPSK users on four antennas, counted from the last input beat.
+
+======================================================== ==========
+step                                                     cycles
+======================================================== ==========
+front transform until the last antenna's first output    2,070
+frequency pass, 1,024 subcarriers at 2 cycles, latency   2,130
+inverse transforms of users 2 to 8 after the pass         4,096
+last decode end after the last inverse output            about 1,100
+feedback gather and forward transform of the last user   about 530
+iteration period                                         about 7,850
+8 iterations, to the status record                       about 64,500
+5 iterations, to the last bit out                        about 40,940
+======================================================== ==========
+
+The requirements' targets are 70,000 and 45,000 cycles. The solver pair takes a subcarrier every
+2 cycles, twice the rate of one lane, because the pass and the decoders cannot overlap across the
+barrier and a single lane would leave no slack.
+
+Unit boundaries
+---------------
+
+Signals are listed once, at their driver. Widths come from ``pfd_defs.vh``. A complex value is
+``{imag, real}``. "Pulse" means high for one cycle. Streams without ``ready`` are never stalled
+by their receiver.
+
+pfd_ctl
+~~~~~~~
+
+Registers, job queue, descriptor validation, status records, interrupt and the table write paths.
+The AXI4-Lite and ``m_axis_status`` ports are top-level ports.
+
+======================== ===== ============ =================================================
+signal                   dir   width        meaning
+======================== ===== ============ =================================================
+ctl_enable               out   1            CTRL.enable
+ctl_pivot_floor          out   17           PIVOT_FLOOR, at least 16
+ctl_job_valid            out   1            the oldest job not yet taken by pfd_sch
+ctl_job_desc             out   PFD_DESC_W   its descriptor, with the INVALID bit
+sch_job_take             in    1            pulse, pfd_sch takes the presented job
+sch_retire_valid         in    1            pulse, the oldest taken job retires
+sch_retire_code          in    4            status code
+sch_retire_crc           in    8            users whose CRC passed
+sch_retire_iters         in    32           iterations per user
+sch_retire_pivots        in    16           pivot clamps of the last pass
+sch_retire_cycles        in    32           cycles from the last input beat
+ctl_abort_valid          out   1            pulse, ABORT written
+ctl_abort_all            out   1            with it, bit 8
+ctl_abort_tag            out   8            with it, bits 7:0
+ctl_perm_cfg_valid       out   1            pulse, PERM_CTRL accepted
+ctl_perm_bank            out   4            bank of PERM_CTRL
+ctl_perm_kind            out   1            kind of PERM_CTRL
+ctl_perm_wr_valid        out   1            pulse, one table entry
+ctl_perm_waddr           out   11           its channel position
+ctl_perm_wdata           out   11           its code position
+ctl_perm_commit          out   1            pulse, PERM_COMMIT accepted
+ilv_perm_busy            in    1            a build is running
+ilv_perm_valid           in    16           valid flag per bank
+ilv_perm_kind            in    16           kind per bank
+ilv_perm_fail            in    1            pulse, a build found no permutation
+ctl_trellis_wr_valid     out   1            pulse, TRELLIS_DATA accepted
+ctl_trellis_table        out   1            TRELLIS_ADDR table
+ctl_trellis_state        out   4            TRELLIS_ADDR state
+ctl_trellis_branch       out   3            TRELLIS_ADDR branch
+ctl_trellis_wdata        out   16           TRELLIS_DATA bits 15:0
+dec_trellis_rdata        in    16           entry at the TRELLIS_ADDR fields, combinational
+sch_parity_err           in    1            pulse, a parity error was seen
+fft_inv_sat              in    2            saturated inverse outputs this cycle
+sch_busy_rx              in    1            a job is receiving
+sch_busy_proc            in    1            a job is processing
+======================== ===== ============ =================================================
+
+The job queue holds a job from its push until its status record has left. ``pfd_ctl`` checks
+table writes against the banks and modes of every job in the queue. It builds the record from the
+queue entry (tag, block number, active users) and the retirement fields.
+
+pfd_fft
+~~~~~~~
+
+Four framers, two sample slots (four antennas of 1,024 samples each), the forward engine and the
+inverse engine. The antenna ports are top-level ports.
+
+======================== ===== ============ =================================================
+signal                   dir   width        meaning
+======================== ===== ============ =================================================
+ctl_enable               in    1            framers accept blocks only while set
+sch_bind_valid           in    1            pulse, a job is announced to the framers
+sch_bind_slot            in    1            its sample slot
+sch_bind_block           in    16           its block number
+sch_bind_mask            in    4            its antennas
+sch_bind_prefix          in    8            its prefix length
+fft_rx_done              out   1            pulse, every framer has finished the oldest
+                                            announced job
+fft_rx_slot              out   1            its slot
+fft_rx_code              out   4            OK, MALFORMED or MISSING (worst over the antennas)
+fft_rx_shift             out   4            input shift ``s`` of the job
+sch_fwd_start            in    1            pulse, start a forward transform
+sch_fwd_src              in    1            0 sample slot, 1 soft-symbol stream
+sch_fwd_slot             in    1            sample slot (source 0)
+sch_fwd_ant              in    2            antenna (source 0)
+sch_fwd_shift            in    4            input shift
+fft_fwd_idle             out   1            a start is accepted this cycle
+ilv_gather_valid         in    1            soft-symbol stream beat (source 1)
+ilv_gather_data          in    PFD_PAIR_W   time indices ``j`` and ``j + 512``, Q1.14
+fft_fwd_valid            out   1            output beat
+fft_fwd_addr             out   9            beat index ``j``
+fft_fwd_data             out   PFD_PAIR_W   positions ``2j`` (bits 31:0) and ``2j + 1``
+fft_fwd_last             out   1            beat 511
+sch_slot_release         in    1            pulse, the slot's samples are no longer needed
+sch_slot_release_slot    in    1            that slot
+sch_inv_valid            in    1            inverse input beat (gaps allowed)
+sch_inv_data             in    PFD_YPAIR_W  positions ``2j`` (bits 47:0) and ``2j + 1``
+sch_inv_last             in    1            beat 511
+sch_inv_sh               in    5            output shift, held from the last input beat until
+                                            the last output beat
+fft_inv_valid            out   1            output beat
+fft_inv_addr             out   9            beat index ``j``
+fft_inv_data             out   PFD_PAIR_W   time indices ``j`` (bits 31:0) and ``j + 512``
+fft_inv_last             out   1            beat 511
+fft_inv_sat              out   2            output saturated, per lane
+fft_perr                 out   1            pulse, parity error in a sample slot or delay line
+======================== ===== ============ =================================================
+
+A framer finishes a job when it has captured the job's block, or failed it, or when the job does
+not use its port. The inverse engine takes transforms back to back: the next input may start
+while the previous output drains.
+
+pfd_slv
+~~~~~~~
+
+Two solver lanes, each taking every other subcarrier, so the unit takes one subcarrier every 2
+cycles. The output follows its input by exactly ``PFD_SLV_LATENCY`` cycles.
+
+======================== ===== ============ =================================================
+signal                   dir   width        meaning
+======================== ===== ============ =================================================
+sch_pass_valid           in    1            subcarrier beat, at most one every 2 cycles
+sch_pass_pos             in    10           position ``p``
+sch_pass_first           in    1            first position of a pass (clears the gains)
+sch_pass_last            in    1            last position of a pass
+sch_pass_h               in    PFD_H_BUS_W  ``H[u][a]`` at bits ``24 (4u + a)``
+sch_pass_users           in    8            active users, stable during the pass
+sch_pass_ants            in    4            active antennas, stable during the pass
+sch_pass_n0              in    20           ``N0``, stable during the pass
+sch_pass_var             in    PFD_VAR_BUS_W ``var[u]`` at bits ``16u``, stable during the pass
+ctl_pivot_floor          in    17           pivot floor
+slv_out_valid            out   1            solver output beat
+slv_out_pos              out   10           position
+slv_out_x                out   PFD_X_BUS_W  ``x[u][a]`` at bits ``56 (4u + a)``
+slv_out_r                out   6            normalization ``r``
+slv_out_clamps           out   3            pivots clamped on active antennas (0 to 4)
+slv_q0_valid             out   1            pulse, the gains of the pass are final
+slv_q0                   out   PFD_Q0_BUS_W ``q0[u]`` at bits ``24u``
+======================== ===== ============ =================================================
+
+pfd_ic
+~~~~~~
+
+The expected spectrum, the residual and the combiner in the frequency pass, and the bias in the
+time pass. Of the pass beat the frequency side takes ``sch_pass_valid``, ``sch_pass_first``,
+``sch_pass_last``, ``sch_pass_h``, ``sch_pass_users`` and ``sch_pass_ants`` (same cycle as
+``pfd_slv``), and of the solver output ``slv_out_valid``, ``slv_out_pos``, ``slv_out_x`` and
+``slv_out_r``, plus:
+
+======================== ===== ============== ===============================================
+signal                   dir   width          meaning
+======================== ===== ============== ===============================================
+sch_pass_r               in    PFD_R_BUS_W    ``R[a]`` at bits ``32a``
+sch_pass_vbar            in    PFD_VBAR_BUS_W ``Vbar[u]`` at bits ``32u``
+sch_pass_fb              in    8              users with soft symbols, stable during the pass
+sch_pass_eh              in    4              estimate exponent
+sch_pass_s               in    4              antenna input shift
+sch_pass_sv              in    32             ``sv[u]`` at bits ``4u``
+ic_y_valid               out   1              combiner output beat
+ic_y_pos                 out   10             position
+ic_y_data                out   PFD_Y_BUS_W    ``Y[u]`` at bits ``48u``, zero if inactive
+ic_sh_valid              out   1              pulse, the pass's peaks are final
+ic_sh                    out   PFD_SH_BUS_W   inverse output shift ``sh[u]`` at bits ``5u``
+ic_perr                  out   1              pulse, parity error in the residual buffer
+sch_tz_valid             in    1              time-pass beat
+sch_tz_addr              in    9              beat index ``j``
+sch_tz_user              in    3              user
+sch_tz_z                 in    PFD_PAIR_W     inverse output of the beat
+sch_tz_vbar              in    PFD_PAIR_W     previous soft symbols at ``j`` and ``j + 512``
+sch_tz_q0                in    24             ``q0`` of the user
+sch_tz_sh                in    5              ``sh`` of the user
+sch_tz_last              in    1              beat 511
+ic_tz_valid              out   1              detector output beat
+ic_tz_addr               out   9              beat index
+ic_tz_user               out   3              user
+ic_tz_data               out   PFD_PAIR_W     ``zt`` at ``j`` and ``j + 512``
+ic_tz_last               out   1              beat 511
+======================== ===== ============== ===============================================
+
+Each pass beat is worked in two slots on consecutive cycles. The expected spectrum has 16 complex
+12 x 16 multipliers and takes antennas 0 and 1 in the first slot and antennas 2 and 3 in the
+second. Only users in both ``sch_pass_users`` and ``sch_pass_fb`` contribute. The residual word
+of a beat holds the four residuals with the pass flags, the active users and ``s + eh``. It is
+written into a 64-word buffer behind the two-port RAM wrapper and read with the solver output of
+the same beat, which arrives exactly ``PFD_SLV_LATENCY`` cycles after the pass beat, so the
+residual is held for that long. The combiner has 16 complex multipliers and takes users 0 to 3 in
+the first slot and users 4 to 7 in the second. Each 28 x 17 product is split into two 14 x 17
+halves that are summed in the next stage.
+
+``ic_y_valid`` comes at most once every 2 cycles, with ``Y`` of every user outside
+``sch_pass_users`` forced to zero. The peaks restart with the beat that carries
+``sch_pass_first``, and ``ic_sh`` holds its value until the next ``ic_sh_valid``. ``sch_tz_last``
+passes through as ``ic_tz_last``.
+
+==================================================== ==========================
+path                                                 cycles
+==================================================== ==========================
+``sch_pass_valid`` to ``ic_y_valid``                 ``PFD_SLV_LATENCY`` + 6
+``slv_out_valid`` to ``ic_y_valid``                  6
+last ``ic_y_valid`` of a pass to ``ic_sh_valid``     3
+``sch_tz_valid`` to ``ic_tz_valid``                  4
+==================================================== ==========================
+
+pfd_map
+~~~~~~~
+
+======================== ===== ============ =================================================
+signal                   dir   width        meaning
+======================== ===== ============ =================================================
+sch_ctx_valid            in    1            pulse, load a user's metric context
+sch_ctx_user             in    3            user
+sch_ctx_mode             in    1            its mode
+sch_ctx_q0               in    24           its ``q0``
+sch_ctx_var              in    16           its ``var``
+sch_ctx_sh               in    5            its ``sh``
+ic_tz_*                  in                 as driven by pfd_ic
+map_llr_valid            out   1            metric beat
+map_llr_addr             out   9            beat index ``j``
+map_llr_user             out   3            user
+map_llr_data             out   32           QPSK: ``L0(j)``, ``L1(j)``, ``L0(j+512)``,
+                                            ``L1(j+512)`` from bit 0 upwards, 8 bits each
+map_llr_last             out   1            beat 511
+dec_ext_*                in                 as driven by pfd_dec
+map_sv_valid             out   2            soft-value beat per lane
+map_sv_step              out   20           trellis step ``t`` per lane
+map_sv_data              out   64           per lane, soft components of code bits ``2t`` and
+                                            ``2t + 1``, Q1.14, 16 bits each
+map_var_valid            out   2            pulse per lane, the user's variance is final
+map_var_user             out   6            user per lane
+map_var                  out   32           ``var`` (Q1.15) per lane
+map_sv_peak              out   32           soft-value peak per lane
+======================== ===== ============ =================================================
+
+A context must be loaded at least ``PFD_MAP_CTX_LATENCY`` cycles before the user's first
+``ic_tz_valid``. The unit keeps one context per user: the scale ``C``, the LLR shift
+``e + 16 - sh`` and a flag for ``q0 = 0``. The unit has its own instance of the solver's
+reciprocal (``pfd_slv_recip``). A load takes effect 4 cycles plus the reciprocal's latency after
+``sch_ctx_valid``, so that latency must be at most 12 cycles. Reset leaves every context at zero
+gain, so a user that was never loaded gets zero LLRs. ``sch_ctx_mode`` is accepted and not yet
+used, and every user is mapped as QPSK.
+
+On the decoder side each lane takes ``X[2t]`` from bits 7:0 and ``X[2t + 1]`` from bits 15:8 of
+its 16 bits of ``dec_ext_data``. The variance sum and the peak of a lane cover every beat from the
+one after its previous ``dec_ext_last`` up to its next one. ``map_var``, ``map_var_user`` and
+``map_sv_peak`` hold their values until the lane's next ``map_var_valid``.
+
+============================================================ ==========
+path                                                         cycles
+============================================================ ==========
+``ic_tz_valid`` to ``map_llr_valid``                         3
+``dec_ext_valid`` to ``map_sv_valid``                        2
+``dec_ext_valid`` with ``dec_ext_last`` to ``map_var_valid`` 4
+============================================================ ==========
+
+pfd_ilv
+~~~~~~~
+
+Permutation banks, per-lane metric and soft-value buffers, deinterleaving into the lanes and the
+feedback gather.
+
+======================== ===== ============ =================================================
+signal                   dir   width        meaning
+======================== ===== ============ =================================================
+sch_assign_valid         in    1            pulse, a user's time pass is about to start
+sch_assign_user          in    3            user
+sch_assign_lane          in    1            its lane
+sch_assign_bank          in    4            its permutation bank
+sch_assign_mode          in    1            its mode
+ilv_assign_ready         out   1            the lane has a free metric buffer
+ilv_dec_valid            out   2            per lane, a trellis step's metrics
+ilv_dec_ready            in    2            per lane
+ilv_dec_data             out   32           per lane, QPSK ``L[2t]`` and ``L[2t + 1]``
+ilv_dec_first            out   2            per lane, step 0
+ilv_dec_last             out   2            per lane, step 1023
+ilv_dec_user             out   6            per lane
+ilv_dec_mode             out   2            per lane
+sch_gather_start         in    1            pulse, gather one user's soft values
+sch_gather_user          in    3            the user
+ilv_gather_valid         out   1            beat to the forward engine and pfd_sch
+ilv_gather_addr          out   9            beat index ``j``
+ilv_gather_data          out   PFD_PAIR_W   soft symbols at ``j`` and ``j + 512``
+ilv_gather_last          out   1            beat 511
+ilv_perr                 out   1            pulse, parity error
+======================== ===== ============ =================================================
+
+The unit also takes the ``ctl_perm_*`` write path and the ``map_llr_*`` and ``map_sv_*``
+streams. A user's soft values stay in its lane's soft-value buffer until the user is gathered or
+released.
+
+pfd_dec
+~~~~~~~
+
+Two lanes, each a windowed max-log-MAP decoder at one trellis step per cycle with its own
+hard-decision buffers, the two trellis tables and the ``m_axis_bits`` port.
+
+======================== ===== ============ =================================================
+signal                   dir   width        meaning
+======================== ===== ============ =================================================
+dec_ext_valid            out   2            per lane, extrinsic values of one step
+dec_ext_step             out   20           per lane, step ``t``
+dec_ext_data             out   32           per lane, ``X[2t]`` and ``X[2t + 1]``
+dec_ext_user             out   6            per lane
+dec_ext_last             out   2            per lane, the lane's last extrinsic beat of the
+                                            block
+dec_done_valid           out   2            pulse per lane, a block is decoded
+dec_done_user            out   6            per lane
+dec_done_crc             out   2            per lane, the CRC passed
+sch_rel_valid            in    2            pulse per lane, decision on the decoded block
+sch_rel_send             in    2            per lane, send the packet (else drop the block)
+sch_rel_header           in    64           per lane, header word of the packet
+dec_bits_idle            out   1            no packet pending or in flight
+dec_perr                 out   1            pulse, parity error
+======================== ===== ============ =================================================
+
+Extrinsic beats may come in any step order. A lane accepts a new block only when one of its two
+hard-decision buffers is free, so a decision must reach it before it finishes two more blocks.
+
+pfd_sch
+~~~~~~~
+
+Block slots and their ownership, the estimates framer and the estimate slots, the buffers ``R``,
+``Vbar``, ``Y`` and the time-domain soft symbols, the sequencing of passes, early termination and
+retirement. It drives the ``sch_*`` signals above and takes the estimates port.
+
+Buffers
+-------
+
+Every buffer sits behind the RAM wrapper and carries parity.
+
+===================== ======== ================================== ========================
+buffer                owner    size                               access
+===================== ======== ================================== ========================
+samples, 2 slots      pfd_fft  2 x 4 x 1,024 x 32 bits            framers, forward engine
+estimates, 2 slots    pfd_sch  2 x 1,024 x 768 bits, plus N0, eh  framer, pass
+R                     pfd_sch  4 x 1,024 x 32 bits                forward engine, pass
+Vbar                  pfd_sch  8 x 1,024 x 32 bits                forward engine, pass
+Y                     pfd_sch  8 x 1,024 x 48 bits                combiner, inverse engine
+soft symbols (time)   pfd_sch  8 x 1,024 x 32 bits                gather, bias
+metric buffers        pfd_ilv  2 per lane, 2,048 x 8 bits         pfd_map, deinterleaver
+soft-value buffers    pfd_ilv  2 per lane, 2,048 x 16 bits        pfd_map, gather
+permutation banks     pfd_ilv  16 x 2 x 2,048 x 11 bits           table load, lanes, gather
+hard decisions        pfd_dec  2 per lane, 1,024 x 3 bits         lane, m_axis_bits
+===================== ======== ================================== ========================
+
+``R`` and ``Vbar`` are read by the pass behind the forward engine, which writes two samples per
+cycle, and the time-domain soft symbols are read by the bias of one user while the gather writes
+another's, so these port maps give the reader and the writer their full rates.

@@ -1,0 +1,356 @@
+Fixed point
+===========
+
+Every value that crosses a unit boundary has the format given here, and every rounding and
+saturation point is listed. The bit-true model (``dv/model``) computes exactly these operations on
+integers, so the RTL and the model agree bit for bit. Names of widths refer to
+``rtl/include/pfd_defs.vh``.
+
+The algorithm is the frequency-domain MMSE turbo detector of the reference thesis
+("Frequency-domain MIMO turbo detector"), in the numerically stable form of Appendix A.4: the filter
+solves Equation A-56 without the variance factor on the right-hand side, the detector output is
+Equation A-57, and the branch metrics use the mean ``q0 SM[d]`` and variance ``q0 (1 - var q0)`` of
+Equations A-59 and A-60.
+
+Conventions
+-----------
+
+All arithmetic is on two's complement integers. Complex values have independent real and imaginary
+parts of the stated width, packed as ``{imag, real}`` wherever they share a bus or a word.
+
+``bitlen(x)``
+   The number of bits of the unsigned integer ``x`` (``bitlen(0) = 0``, ``bitlen(1) = 1``,
+   ``bitlen(255) = 8``).
+
+``rshr(x, n)``
+   Rounding right shift, round half up: ``(x + 2^(n-1)) >> n`` with an arithmetic shift, for
+   ``n >= 1``. ``rshr(x, 0) = x``. For a negative ``n`` it is the left shift ``x << -n``.
+
+``sat(x, w)``
+   Saturation to ``w``-bit signed: values above ``2^(w-1) - 1`` become ``2^(w-1) - 1`` and values
+   below ``-2^(w-1)`` become ``-2^(w-1)``.
+
+``ssat(x, m)``
+   Symmetric saturation to ``[-m, m]``.
+
+``peak``
+   The peak of a set of complex samples is the largest of ``|re|`` and ``|im|`` over the set, as an
+   unsigned integer (so ``-32768`` contributes 32768).
+
+Scale of the block
+------------------
+
+The received model is Equation 2-10 with unit-energy symbols (``Es = 1``). On antenna ``a`` and
+subcarrier ``k`` the DFT of the raw 16-bit samples is
+
+``R[k, a] = sum_u 2^eh * H[k, u, a] * V[k, u] + W[k, a]``
+
+where ``H`` is the 12-bit estimate, ``eh`` the block's estimate exponent and ``V`` the DFT of user
+``u``'s symbols. The time-domain noise variance per complex sample is ``N0 * 2^(2 eh)``, so ``N0``
+is in units of the estimate's LSB squared. Both ``eh`` and ``N0`` arrive on the first beat of the
+estimates block (see the interface specification).
+
+QPSK symbols use the Gray mapping ``SM[d] = ((1 - 2 d0) + j (1 - 2 d1)) / sqrt(2)``, where ``d0``
+is the first of the symbol's two channel bits.
+
+Transforms
+----------
+
+Both engines compute the same radix-2^2 flow graph on exact integers. Only the twiddle
+multiplications round. The engines may be built in any streaming architecture that produces these
+values in the stated orders.
+
+Twiddle table
+~~~~~~~~~~~~~
+
+``W[m] = (floor(cos(2 pi m / 1024) * 2^14 + 0.5), floor(-sin(2 pi m / 1024) * 2^14 + 0.5))`` for
+``m = 0 .. 1023``, 16-bit signed with 14 fractional bits (``W[0] = (16384, 0)``). A twiddle
+multiplication of ``x`` by ``W[m]`` is
+
+``re = rshr(xr * wr - xi * wi, 14)``, ``im = rshr(xr * wi + xi * wr, 14)``
+
+and ``W[0]`` leaves ``x`` unchanged. The inverse engine multiplies by the conjugate
+``(wr, -wi)`` with the same rounding.
+
+Forward flow graph
+~~~~~~~~~~~~~~~~~~
+
+The forward transform works in place on an array ``x[0 .. 1023]`` in five radix-2^2 stages
+``t = 1 .. 5``. Stage ``t`` treats every block of ``M = 1024 / 4^(t-1)`` consecutive entries
+separately. Within a block, with ``Q = M / 4`` and for ``n = 0 .. Q-1``:
+
+1. First butterfly: ``x[n], x[n + 2Q] <- x[n] + x[n + 2Q], x[n] - x[n + 2Q]``, and the same for
+   ``x[n + Q]`` and ``x[n + 3Q]``.
+2. Trivial rotation: ``x[n + 3Q] <- -j x[n + 3Q]``, that is ``(re, im) <- (im, -re)``.
+3. Second butterfly: ``x[n], x[n + Q] <- x[n] + x[n + Q], x[n] - x[n + Q]``, and the same for
+   ``x[n + 2Q]`` and ``x[n + 3Q]``.
+4. Twiddles (stages 1 to 4 only): ``x[n + Q]`` by ``W[2n * 4^(t-1)]``, ``x[n + 2Q]`` by
+   ``W[n * 4^(t-1)]`` and ``x[n + 3Q]`` by ``W[3n * 4^(t-1)]``, exponents taken modulo 1024.
+
+After stage 5 the array holds the DFT in bit-reversed order: ``x[p] = X[bitrev10(p)]``. Values
+never overflow with ``PFD_FWD_ACC_W`` (27) bits from a 16-bit input, so no stage saturates.
+
+Inverse flow graph
+~~~~~~~~~~~~~~~~~~
+
+The inverse transform is the conjugate transpose of the forward graph. It takes the array in
+bit-reversed order and runs stages ``t = 5`` down to ``1``, each block as above, in this order
+within a stage: conjugate twiddles (stages 4 to 1, same positions and exponents), second butterfly,
+rotation ``x[n + 3Q] <- +j x[n + 3Q]`` (``(re, im) <- (-im, re)``), first butterfly. The result
+is ``1024`` times the inverse DFT, in natural order. ``PFD_INV_ACC_W`` (35) bits hold it from a
+24-bit input.
+
+Stream orders
+~~~~~~~~~~~~~
+
+Both engines move two samples per cycle.
+
+==================== ==================================================================
+stream               beat ``j`` (``j = 0 .. 511``) carries
+==================== ==================================================================
+forward input        time indices ``j`` (lane 0) and ``j + 512`` (lane 1)
+forward output       array positions ``2j`` and ``2j + 1``, that is frequencies
+                     ``bitrev10(2j)`` and ``bitrev10(2j) + 512``
+inverse input        array positions ``2j`` and ``2j + 1`` (as the forward output)
+inverse output       time indices ``j`` and ``j + 512``
+==================== ==================================================================
+
+The frequency pass walks subcarriers in forward-output order. The position ``p`` of subcarrier
+``k`` is ``bitrev10(k)``, and every frequency-domain buffer is addressed by ``p``.
+
+Forward transform of the antennas
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The framers record each antenna's peak. With ``P`` the largest peak over the job's antennas, the
+input shift is ``s = 14 - (bitlen(P) - 1)`` for ``1 <= P <= 32767`` and ``s = 0`` for ``P = 0``
+or ``P = 32768``. Every sample enters as ``x << s``, which fits 16 bits. The output is
+
+``R = sat(rshr(X, 6), 16)``
+
+stored as 16-bit I and Q. ``R`` represents ``X_raw * 2^(s - 6)`` where ``X_raw`` is the DFT of the
+raw samples. All antennas of a block share ``s``.
+
+Forward transform of soft symbols
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Soft symbols ``vbar`` are 16-bit I and Q with 14 fractional bits (Q1.14, symbol units). With ``P``
+the user's soft-symbol peak, recorded by ``pfd_map`` in code order before the gather starts, the
+input shift ``sv`` follows the same rule as ``s``, and ``Vbar = sat(rshr(X, 8), 16)`` represents
+``DFT(vbar) * 2^(sv + 6)`` in symbol units. The output shift is 8 rather than 6 because confident
+soft symbols have nearly constant modulus, so their spectrum is about 2 bits larger than that of a
+received block of the same peak.
+
+Inverse transform of the combiner output
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine takes ``Y`` at 24 bits as it comes and carries full growth. The combiner records each
+user's peak ``PY`` while writing. The output shift is ``sh = max(0, bitlen(PY) - 9)``
+(``PFD_INV_PEAK_BIAS``) and the output is
+
+``z = sat(rshr(x_out, sh), 16)``
+
+so that ``z`` represents ``z_mant * 2^(sh - 22)`` in symbol units (``x_out`` is 1024 times the
+inverse DFT of ``Y``, and ``Y`` has 12 fractional bits). The shift assumes the growth of a random
+signal. A spectrum concentrated on a few bins can saturate, and every saturated output is counted.
+
+Solver
+------
+
+One subcarrier at a time, with ``H[u][a]`` the 12-bit estimates, already forced to zero for an
+inactive user or antenna.
+
+Hermitian matrix
+~~~~~~~~~~~~~~~~
+
+With ``var[u]`` the user's time-averaged variance in Q1.15 (``PFD_VAR_ONE`` = 1.0, exactly 1.0 in
+the first iteration, zero for inactive users), the exact integer matrix is
+
+``G[a][b] = sum_u var[u] * conj(H[u][a]) * H[u][b] + (a == b ? N0 * 2^15 : 0)``
+
+(15 fractional bits). This is the conjugate of the matrix of Equation 2-18, because the
+coefficients multiply the received spectrum without conjugation in Equation A-57: with it the gain
+``sum_a P[s][a] H[s][a]`` is real and below 1 in the first iteration. Only ``a >= b`` is formed. With ``m = max_a G[a][a]`` the normalization is
+``r = max(0, bitlen(m) - 17)`` and the normalized matrix is ``A = rshr(G, r)`` element-wise (real
+and imaginary parts separately), 18-bit signed with diagonal entries below ``2^17``.
+
+Reciprocal
+~~~~~~~~~~
+
+``recip(d)`` for ``1 <= d < 2^18`` returns a pair ``(y, e)`` with ``1/d ~ y * 2^-(17 + e)``:
+
+1. ``e = bitlen(d)``, ``dn = d << (18 - e)`` (so ``2^17 <= dn < 2^18``).
+2. ``i = (dn >> 10) & 127`` and ``y0 = T[i]`` where ``T[i] = floor(2^35 / (2^17 + 1024 i + 512) + 0.5)``
+   (a constant table of 128 18-bit entries).
+3. ``t = (dn * y0) >> 17`` and ``y = (y0 * (2^19 - t) + 2^17) >> 18``, a 19-bit unsigned result.
+
+The same ``recip`` serves the solver pivots and the metric scale in ``pfd_map``.
+
+Factorization
+~~~~~~~~~~~~~
+
+The LDL factorization ``A = L D L^H`` runs on columns ``j = 1 .. 4`` (antenna order), with
+``c[i][j] = l[i][j] d[j]`` kept alongside ``l``. For column ``j``:
+
+1. ``dj = A[j][j] - rshr(sum_{k<j} Re(c[j][k] * conj(l[j][k])), 12)``.
+2. Pivot clamp: if ``dj < floor`` then ``dj = floor`` and the subcarrier's pivot flag is set.
+   ``floor`` is the programmable pivot floor (``PIVOT_FLOOR`` register, at least
+   ``PFD_FLOOR_MIN`` = 16). ``(y[j], e[j]) = recip(dj)``. The flag and the pivot counter
+   consider active antennas only, because an inactive antenna's pivot is ``N0`` alone.
+3. For ``i > j``: ``c[i][j] = sat(A[i][j] - rshr(sum_{k<j} c[i][k] * conj(l[j][k]), 12), 19)`` and
+   ``l[i][j] = sat(rshr(c[i][j] * y[j], 5 + e[j]), 20)``.
+
+``l`` has 12 fractional bits (``PFD_L_FRAC``). Each sum is formed exactly and rounded once.
+Products of complex values are exact complex products. Inactive antennas give rows and columns of
+``A`` that are zero off the diagonal, so they factor without special cases.
+
+Solve
+~~~~~
+
+For each active user ``s`` the right-hand side is ``b[a] = conj(H[s][a])`` (Equation A-56, no
+variance factor). With 8 fractional bits on the intermediate values:
+
+1. Forward: ``w1[i] = sat((b[i] << 8) - rshr(sum_{k<i} l[i][k] * w1[k], 12), 24)``.
+2. Diagonal: ``w2[i] = sat(rshr(w1[i] * y[i], e[i] + 1), 28)``, now with 24 fractional bits.
+3. Back: ``x[i] = sat(w2[i] - rshr(sum_{k>i} conj(l[k][i]) * x[k], 12), 28)`` for ``i = 4 .. 1``.
+
+The filter coefficient of Equation A-56 is ``P[s][a] = x[a] * 2^(15 - r - 24)`` in units of the
+inverse estimate LSB. The solver emits ``x`` (28 bits, ``PFD_X_W``) and ``r`` (6 bits) per
+subcarrier. Inactive users emit zero.
+
+Gain
+~~~~
+
+The gain of Equation A-58 is accumulated from the forward values, which keeps it non-negative:
+
+``t[s] = sum_i rshr(|w1[i]|^2 * y[i], e[i] + r - 4)``
+
+per subcarrier (22 fractional bits), where ``|w1|^2`` is the exact sum of squares. Over the pass,
+``acc[s] = sum_k t[s]`` exactly and ``q0[s] = min(rshr(acc[s], 10), 2^24 - 1)``, unsigned Q2.22.
+
+Combiner
+--------
+
+Expected spectrum
+~~~~~~~~~~~~~~~~~
+
+With ``Vbar[u]`` and its input shift ``sv[u]`` from the soft-symbol transform, the expected
+spectrum in ``R`` units is
+
+``Rhat[a] = sum_u rshr(H[u][a] * Vbar[u], 12 + sv[u] - eh - s)``
+
+over active users that have soft symbols (none in the first iteration). The residual is
+``E[a] = sat(R[a] - Rhat[a], 17)``, zero for an inactive antenna.
+
+Combining
+~~~~~~~~~
+
+For each active user, ``Y[s] = sat(rshr(sum_a x[s][a] * E[a], r + s + eh - 9), 24)`` with the
+exact complex sum, where ``s`` here is the block's antenna input shift (the notation of the
+forward transform), ``eh`` the estimate exponent and ``r`` the subcarrier's normalization.
+``Y`` has 12 fractional bits in symbol-DFT units. A negative shift count is a left shift before
+saturation. The combiner records ``PY[s]``, the peak of ``Y[s]`` over the pass.
+
+Bias
+~~~~
+
+After the inverse transform, the detector output of Equation A-57 is
+
+``zt = sat(z + rshr(q0 * vbar, 14 + sh), 16)``
+
+with ``vbar`` the user's previous soft symbol at the same time index (Q1.14), ``q0`` in Q2.22 and
+``z`` at the scale ``2^(sh - 22)``. In the first iteration ``vbar = 0`` and ``zt = z``.
+
+Metrics
+-------
+
+QPSK LLRs
+~~~~~~~~~
+
+For a QPSK user the bit LLRs are ``L0 = 2 sqrt(2) Re(z) / (1 - var q0)`` and
+``L1 = 2 sqrt(2) Im(z) / (1 - var q0)``, positive for bit value 0. Per user and iteration,
+``pfd_map`` forms:
+
+1. ``den = (2^37 - var * q0) >> 19`` as a signed value, clamped to ``[PFD_DEN_MIN, 2^18 - 1]``.
+2. ``(y, e) = recip(den)`` and ``C = rshr(PFD_K2R2 * y, 17)`` (``PFD_K2R2 = 46341``).
+
+Each LLR is then ``ssat(rshr(v * C, e + 16 - sh), 127)`` for ``v`` the real or imaginary part of
+``zt``, 8-bit with 2 fractional bits. A user whose ``q0`` is zero gets zero LLRs.
+
+Interleaving
+~~~~~~~~~~~~
+
+A QPSK user's bit table ``T`` (2,048 entries) maps channel bit position ``m`` to code bit position
+``T[m]``. Symbol ``n`` carries channel bits ``2n`` (``d0``, real part) and ``2n + 1`` (``d1``,
+imaginary part). The deinterleaved LLR of code position ``i`` is the LLR of the channel position
+``m`` with ``T[m] = i``.
+
+Soft values
+~~~~~~~~~~~
+
+From each extrinsic value ``X`` of a QPSK code bit (8 bits, 2 fractional bits), ``pfd_map`` forms
+a soft component and a variance term from two constant tables:
+
+* ``c(X) = floor(tanh(X / 8) / sqrt(2) * 2^14 + 0.5)`` for ``X >= 0`` and ``c(X) = -c(-X)``,
+  Q1.14,
+* ``v(X) = floor((1 - tanh(X / 8)^2) / 2 * 2^15 + 0.5)``.
+
+The user's variance is ``var = min(rshr(sum v, 10), 32768)`` over its 2,048 code bits (Q1.15), and
+its soft-value peak is the largest ``|c|``. The gather forms the soft symbol of symbol ``n`` as
+``vbar[n] = c(X[T[2n]]) + j c(X[T[2n + 1]])``.
+
+Decoder
+-------
+
+Trellis
+~~~~~~~
+
+A trellis table has up to 16 states and 8 branches per state. Each branch has a valid flag, a
+next state, a message symbol of up to 3 bits and a code symbol of up to 4 bits. The QPSK table
+after reset is the rate-1/2 (5,7) code: the state is ``2 u[t-1] + u[t-2]``, the branch index is
+the message bit ``u``, the next state is ``2u + u[t-1]``, and the code bits are
+``c0 = u xor u[t-2]`` (5) and ``c1 = u xor u[t-1] xor u[t-2]`` (7). The code symbol value is
+``c0 + 2 c1``. A block of 1,024 trellis steps carries 1,022 message bits and 2 tail bits of zero,
+so the trellis starts and ends in state 0. Code bit ``i`` of step ``t`` is code position
+``2t + i``.
+
+Branch metrics
+~~~~~~~~~~~~~~
+
+For QPSK the branch metric of a branch with code bits ``(c0, c1)`` at step ``t`` is
+``g = (c0 == 0 ? L[2t] : 0) + (c1 == 0 ? L[2t+1] : 0)`` from the deinterleaved channel LLRs.
+
+Recursions
+~~~~~~~~~~
+
+Path metrics are 16-bit (``PFD_PM_W``) and wrap around. Every comparison is on the wrapped
+difference, which equals the true difference because the spread of path metrics at one step stays
+below ``2^15``, so the model may compute them on unbounded integers. Maxima are taken over the
+valid branches.
+
+* Forward: ``alpha[0] = 0`` for state 0 and ``-4096`` (``PFD_PM_INIT``) for every other state.
+  ``alpha[t+1][s'] = max over branches s -> s' of (alpha[t][s] + g[t](branch))``.
+* Backward, in windows of 32 steps (``PFD_WIN``). Window ``w`` covers steps ``32w .. 32w+31``.
+  Its recursion starts at ``T = min(32(w+2), 1024)``: at ``T = 1024`` with ``0`` for state 0 and
+  ``-4096`` for the others, otherwise with ``0`` for every state. It runs backwards from ``T``,
+  ``beta[t][s] = max over branches s -> s' of (g[t](branch) + beta[t+1][s'])``, and the values for
+  ``t`` from ``32w + 32`` down to ``32w + 1`` are the ones used by window ``w``. Values between
+  ``32(w+1)`` and ``T`` are training only and are computed again by the next window.
+
+Outputs
+~~~~~~~
+
+For step ``t`` and branch ``b`` from ``s`` to ``s'`` let ``m(b) = alpha[t][s] + g[t](b) + beta[t+1][s']``.
+
+* Code bit a posteriori value: ``A[2t+i] = max_{b: ci(b) = 0} m(b) - max_{b: ci(b) = 1} m(b)``.
+* Extrinsic value: ``X[2t+i] = ssat(A[2t+i] - L[2t+i], 127)``.
+* Message bit a posteriori value: ``U[t] = max_{b: u(b) = 0} m(b) - max_{b: u(b) = 1} m(b)``,
+  hard decision ``u[t] = (U[t] < 0)``.
+
+CRC
+~~~
+
+The last 16 message bits are the CRC-16 of the preceding message bits: polynomial 0x1021, register
+initial value 0xffff, message bits fed in order (first bit first), no reflection and no final XOR.
+The CRC field holds the register's bit 15 first. The check passes when the register after all
+1,022 message bits is zero. A user whose gain ``q0`` is zero fails the check whatever its bits
+are, because a user with no signal must never be reported as good.
