@@ -1,0 +1,84 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -ec
+.DEFAULT_GOAL := help
+MAKEFLAGS += --no-builtin-rules
+
+UNITS := fft slv ic map ilv dec ctl sch
+TEST_JOBS ?= $(shell n=$$(( $$(nproc) / 2 )); echo $$(( n > 0 ? n : 1 )))
+
+include tools/tools.mk
+include syn/libs.mk
+
+# test fragments append to TESTS (and COVERAGE_TESTS) and define test-NAME
+TESTS :=
+COVERAGE_TESTS :=
+include $(wildcard dv/unit/*/test.mk dv/top/test.mk)
+
+.PHONY: help lint test elab synth formal coverage mutants clean
+
+help:
+	@echo "targets: lint test elab synth formal coverage mutants clean, test-NAME for one test"
+	@echo "tests: $(TESTS)"
+
+# lint
+VERILATOR_LINT := $(VERILATOR) --lint-only --quiet -Wall +1364-2005ext+v rtl/lint_waivers.vlt
+SLANG := slang
+SLANG_FLAGS := -q --std 1364-2005 --error-limit 0 -Wextra -Werror
+
+lint_build = test -f $(1) || { echo "lint: $(1) is missing" >&2; exit 1; }; \
+	echo "lint $(2) from $(1)"; \
+	$(VERILATOR_LINT) --top-module $(2) $(3) -f rtl/macros_sim.f -f $(1) && \
+	$(SLANG) $(SLANG_FLAGS) --top $(2) $(3) -f rtl/macros_sim.f -f $(1)
+
+# leaf modules alone, at their defaults and at sizes that tile macros
+COMMON_LINT := pfd_rst_sync pfd_skid pfd_fifo pfd_ram_sp pfd_ram_tp \
+	pfd_ram_sp:-GDEPTH=4096:-GWIDTH=40 pfd_ram_sp:-GDEPTH=256:-GWIDTH=300 \
+	pfd_ram_tp:-GDEPTH=256:-GWIDTH=60
+
+LINT_UNITS := $(patsubst rtl/%.f,%,$(wildcard $(patsubst %,rtl/%.f,$(UNITS))))
+
+lint: lint-common $(addprefix lint-,$(LINT_UNITS)) lint-pfd
+
+lint-common:
+	@status=0; $(foreach c,$(COMMON_LINT),{ $(call lint_build,rtl/common.f,$(word 1,$(subst :, ,$(c))),$(wordlist 2,9,$(subst :, ,$(c)))); } || status=1;) exit $$status
+
+# a unit's list that does not name the leaf modules itself gets them here
+$(addprefix lint-,$(UNITS)): lint-%:
+	@$(call lint_build,rtl/$*.f,pfd_$*,$(if $(shell grep -s 'rtl/common.f' rtl/$*.f),,-f rtl/common.f))
+
+lint-pfd:
+	@$(call lint_build,rtl/pfd.f,pfd_top)
+
+# tests
+test:
+	@MAKE="$(MAKE)" TEST_JOBS=$(TEST_JOBS) dv/run_tests.sh $(TESTS)
+
+coverage:
+	@test -n "$(strip $(COVERAGE_TESTS))" || { echo "coverage: no test supports coverage yet" >&2; exit 1; }
+	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
+	@MAKE="$(MAKE)" TEST_JOBS=$(TEST_JOBS) COVERAGE=1 dv/run_tests.sh $(COVERAGE_TESTS)
+	@$(VERILATOR_COVERAGE) --write-info $(COVERAGE_DIR)/coverage.info $(COVERAGE_DIR)/*.dat
+	@$(VERILATOR_COVERAGE) --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/*.dat
+	@dv/coverage_summary.sh $(COVERAGE_DIR)/coverage.info rtl/ $(COVERAGE_MIN)
+
+COVERAGE_MIN ?= 90
+
+# synthesis
+elab:
+	@test -f $(ELAB_FILELIST) || { echo "elab: $(ELAB_FILELIST) is missing" >&2; exit 1; }
+	@mkdir -p build/elab
+	$(ELAB)
+
+synth:
+	@test -f $(SYNTH_FILELIST) || { echo "synth: $(SYNTH_FILELIST) is missing" >&2; exit 1; }
+	@mkdir -p $(SYNTH_DIR)
+	$(SYNTH) 2>&1 | tee $(SYNTH_DIR)/synth.log
+
+formal:
+	@echo "formal: no proofs defined yet" >&2; exit 1
+
+mutants:
+	@dv/mutants/run.sh --enabled
+
+clean:
+	rm -rf build

@@ -1,0 +1,21 @@
+# ASAP7 times are in picoseconds
+set clock_period 3000
+set input_delay_max 600
+set input_delay_min 50
+set output_delay_max 600
+set output_delay_min 50
+
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty -setup 100 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
+
+# data ports
+set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+set_input_delay -clock clk -max $input_delay_max $data_inputs
+set_input_delay -clock clk -min $input_delay_min $data_inputs
+set_output_delay -clock clk -max $output_delay_max [all_outputs]
+set_output_delay -clock clk -min $output_delay_min [all_outputs]
+
+# rst_n asserts asynchronously and is released through the two-flop synchronizer, and the reset
+# tree is unbuffered before placement, so the port is not timed here
+set_false_path -from [get_ports rst_n]
