@@ -1,0 +1,62 @@
+# simulator, elaboration and synthesis commands
+# included by the Makefile, which runs from the repository root
+
+POPPY ?= poppy
+VERILATOR ?= verilator
+GATESYN ?= gatesyn
+
+NPROC := $(shell nproc 2>/dev/null || echo 2)
+VERILATOR_JOBS ?= 4
+
+# simulation
+SIM_POPPY := $(POPPY) sim --timescale 1ns/1ps
+SIM_VERILATOR := $(VERILATOR) --binary --timing --assert --timescale 1ns/1ps --x-initial unique --x-assign unique -Wno-fatal
+
+COVERAGE_DIR ?= build/coverage
+VERILATOR_COVERAGE := $(VERILATOR)_coverage
+VERILATOR_COVERAGE_BUILD := $(if $(COVERAGE),--coverage-line --coverage-user)
+VERILATOR_COVERAGE_RUN = $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE_DIR)/$(notdir $(1)).dat)
+
+# a run passes when the simulator exits 0 and the testbench printed its pass line
+sim_check = grep -q '^TEST PASSED' $(1)/sim.log || { echo "$(1): no TEST PASSED line"; exit 1; }
+
+# $(call poppy_run,BUILD_DIR,FILELIST,TOP,SEED[,EXTRA_ARGS])
+poppy_run = set -o pipefail; mkdir -p $(1) && \
+	$(SIM_POPPY) -f $(2) --top $(3) --seed $(4) +seed=$(4) $(5) 2>&1 | tee $(1)/sim.log && \
+	$(call sim_check,$(1))
+
+# $(call verilator_run,BUILD_DIR,FILELIST,TOP,SEED[,EXTRA_BUILD_ARGS[,EXTRA_RUN_ARGS]])
+# the build log is shown whole on a failure, and its warnings otherwise
+verilator_run = set -o pipefail; mkdir -p $(1) $(if $(COVERAGE),$(COVERAGE_DIR)) && \
+	{ $(SIM_VERILATOR) $(VERILATOR_COVERAGE_BUILD) -j $(VERILATOR_JOBS) --top-module $(3) \
+		-Mdir $(1)/obj$(if $(COVERAGE),_cov) -f $(2) $(5) > $(1)/build.log 2>&1 || \
+		{ cat $(1)/build.log; exit 1; }; } && \
+	{ grep '^%Warning' $(1)/build.log || true; } && \
+	$(1)/obj$(if $(COVERAGE),_cov)/V$(3) +verilator+rand+reset+2 +verilator+seed+$(4) +seed=$(4) \
+		$(call VERILATOR_COVERAGE_RUN,$(1)) $(6) 2>&1 | tee $(1)/sim.log && \
+	$(call sim_check,$(1))
+
+# elaboration checks
+ELAB_FILELIST ?= rtl/pfd.f
+ELAB_TOP ?= pfd_top
+MACRO_MODELS := $(shell grep -v '^\s*\(\#\|//\|$$\)' rtl/macros_sim.f 2>/dev/null)
+MACRO_NAMES := $(basename $(notdir $(MACRO_MODELS)))
+ELAB = $(GATESYN) lint --top $(ELAB_TOP) --rules chip --no-latches \
+	$(foreach f,$(MACRO_MODELS),--ours $(f)) $(foreach m,$(MACRO_NAMES),--blackbox $(m)) \
+	--lists build/elab/ -f $(ELAB_FILELIST)
+
+# synthesis
+SYNTH_TOP ?= pfd_top
+SYNTH_FILELIST ?= rtl/pfd.f
+SYNTH_DIR ?= build/synth
+SYNTH = $(GATESYN) tools/synth.tcl $(SYNTH_TOP) $(SYNTH_FILELIST) syn/$(SYNTH_TOP).sdc $(SYNTH_DIR) \
+	$(NPROC) "$(SYN_DONT_USE)" "$(SYN_TIE_CELLS)" $(SYN_LIBS_WC) $(SYN_MACRO_LIBS)
+
+# every tool the CI targets call must be on PATH
+CHECKED_TOOLS := $(VERILATOR) $(VERILATOR_COVERAGE) slang $(POPPY) $(GATESYN)
+
+.PHONY: check-tools
+check-tools:
+	@for tool in $(CHECKED_TOOLS); do \
+		command -v $$tool >/dev/null 2>&1 || { echo "check-tools: $$tool is not installed" >&2; exit 1; }; \
+	done
