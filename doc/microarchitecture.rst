@@ -46,10 +46,12 @@ Schedule of one block
 5. Decode. ``pfd_ilv`` deinterleaves each user into its lane at one trellis step per cycle.
    ``pfd_dec`` decodes, keeps the hard decisions, checks the CRC and returns extrinsic values, from
    which ``pfd_map`` forms soft values and the variance. ``pfd_sch`` decides each user's release.
-6. Feedback (iterations after the first). For each user still iterating, ``pfd_ilv`` gathers the
-   soft values in channel order into the forward engine, which writes the user's ``Vbar``, and into
-   the time-domain soft-symbol buffer. The next frequency pass starts when every iterating user's
-   ``Vbar`` is complete or being written ahead of the reader.
+6. Feedback, when any user goes on iterating. For each user decoded in this iteration, released
+   or not, ``pfd_ilv`` gathers the soft values in channel order into the forward engine, which
+   writes the user's ``Vbar``, and into the time-domain soft-symbol buffer. A user released in this
+   iteration is gathered once more, so the others see the soft symbols of its final decode. The
+   next frequency pass starts when every gathered user's ``Vbar`` is complete or being written
+   ahead of the reader.
 7. Retirement. When every active user is released and its packet has left, ``pfd_sch`` retires the
    job to ``pfd_ctl``, which sends the status record and frees the queue entry when the record has
    left.
@@ -184,6 +186,71 @@ A framer finishes a job when it has captured the job's block, or failed it, or w
 not use its port. The inverse engine takes transforms back to back: the next input may start
 while the previous output drains.
 
+Both engines are two-lane feedforward pipelines of ten butterfly sections. In section ``b`` the
+two lanes carry the array entries that differ in bit ``b`` (bits 9 down to 0 in the forward engine,
+0 up to 9 in the inverse engine), and a commutator after the section swaps the lane with the next
+bit. The first butterfly of a stage applies the trivial rotation of its last quarter by selecting
+between adder results. Stages 1 to 4 multiply both lanes by twiddles (after the second butterfly
+in the forward engine, before it in the inverse engine), with one complex multiplier per lane. A
+complex multiplier cuts the data operand into two or three parts of at most 13 bits, registers the
+products and adds them with the rounding constant in one sum, so every real product is exact. The
+twiddle table ``pfd_fft_twiddle_rom.v`` holds the first octant (129 entries) and is written by
+``rtl/fft/gen_twiddle.py``, which checks the octant fold against all 1,024 entries. Values carry
+``w + k + 1`` bits after ``k`` butterflies from a ``w``-bit input, which ends at ``PFD_FWD_ACC_W``
+and ``PFD_INV_ACC_W`` and leaves room for the growth of a twiddle product, so nothing wraps.
+
+A commutator holds two queues of ``D`` entries each, where ``D`` is the distance of the bits it
+swaps (1 to 256). The first half of a block of ``2D`` beats fills both, the second half leaves
+paired with the live beats, and the rest leaves at one beat per cycle as soon as the block is
+complete, with or without further input. Input gaps therefore delay only the beats that wait for
+input, and every transform leaves as 512 consecutive beats a fixed time after its last input beat.
+A new transform may follow the last beat of the previous one directly. Queues of more than 4,096
+data bits are ``pfd_ram_tp`` instances with parity, the others are flops.
+
+======================================================= ========================================
+from                                                    cycles
+======================================================= ========================================
+``sch_fwd_start`` of a slot transform to beat 0 out     549
+last ``ilv_gather_valid`` beat to beat 0 out            37
+last ``sch_inv_valid`` beat to beat 0 out               38
+last ``sch_inv_valid`` beat to the sampling of          36
+``sch_inv_sh``
+======================================================= ========================================
+
+The inverse engine samples ``sch_inv_sh`` once per transform, in the cycle given above, and uses
+it for all 512 output beats, so the value need not be held beyond that cycle and the next
+transform's value may follow at once.
+
+A slot transform reads both halves of the antenna every other cycle for 512 cycles. A soft-symbol
+transform takes ``ilv_gather`` beats from the cycle after ``sch_fwd_start`` until 512 have arrived.
+``fft_fwd_idle`` is high while no transform is being fed and in the cycle in which the last beat
+of the current one is fed, so a start in that cycle follows without a gap. Each sample slot is
+eight RAMs of 256 words, one per antenna and half block, and a word holds two consecutive samples.
+
+Each antenna port passes through a ``pfd_skid`` buffer, so ``tready`` comes from a register. The
+framer checks the start flag and the CRC-8 of the block number, and compares numbers as the
+interface specification states. ``ctl_enable`` is looked at on start beats only, so a capture in
+progress completes when it drops. A start beat that ends a capture early, or that carries a newer
+number than the job waits for, finishes that job and stays on the port for one more cycle, in which
+it is looked at against the next job. The framers share a list of at most two announced jobs, which
+name different slots. A job does not capture into a slot that still holds an earlier reported job,
+and its start beat waits on the port until ``sch_slot_release`` frees the slot. Every slot
+reported by ``fft_rx_done`` stays held until it is released, whatever its code. ``fft_rx_done``
+is high 5 cycles after the port takes the beat that finishes the last antenna of the job. Its code
+is MALFORMED if any antenna's block had the wrong length, else MISSING if any antenna saw a newer
+block, else OK.
+
+====================================== ===================== =====================
+resource                               forward engine        inverse engine
+====================================== ===================== =====================
+complex multipliers                    8                     8
+multipliers of at most 14 x 16 bits    64                    96
+delay queue bits in RAM (data)         28,160                51,712
+delay queue bits in flops              10,640                15,776
+====================================== ===================== =====================
+
+The sample slots hold 2 x 4 x 1,024 samples of 32 bits in sixteen 256 x 64-bit RAMs.
+
 pfd_slv
 ~~~~~~~
 
@@ -209,8 +276,56 @@ slv_out_x                out   PFD_X_BUS_W  ``x[u][a]`` at bits ``56 (4u + a)``
 slv_out_r                out   6            normalization ``r``
 slv_out_clamps           out   3            pivots clamped on active antennas (0 to 4)
 slv_q0_valid             out   1            pulse, the gains of the pass are final
-slv_q0                   out   PFD_Q0_BUS_W ``q0[u]`` at bits ``24u``
+slv_q0                   out   PFD_Q0_BUS_W ``q0[u]`` at bits ``32u``
 ======================== ===== ============ =================================================
+
+Beats alternate between the lanes, across pass boundaries too, and the first beat after reset goes
+to lane 0. A lane therefore sees a beat at most every 4 cycles, and every step of its pipeline runs
+at a fixed offset from the beat. Each lane shares its multipliers over those 4 cycles: the
+Hermitian matrix is formed four real entries per cycle (the diagonal first, so that the
+normalization can start), each column of the factorization has one pivot unit and one unit that
+forms ``l`` for its entries in consecutive cycles, and the substitutions and the gain terms handle
+two users per cycle. Values that belong to a subcarrier as a whole wait in registers that load once
+every 4 cycles, which is correct for any beat spacing of at least 2.
+
+================================== =============================================================
+step of a lane                     cycles after the beat reaches the datapath
+================================== =============================================================
+matrix entries ``A``               6 (diagonal) to 9
+pivots ``d0`` to ``d3`` clamped    7, 15, 23, 31
+``y`` and ``e`` of the pivots      10, 18, 26, 34
+solve, users 0 and 1 first         36 to 53
+gain term ``t`` of user pair ``q`` ``48 + q``
+``x`` of the last user pair        56
+================================== =============================================================
+
+The datapath needs 58 cycles from ``sch_pass_valid`` to ``slv_out_valid``. The beat waits the
+remaining ``PFD_SLV_LATENCY - 58`` cycles at the lane input, where a subcarrier is narrowest.
+
+The unit forces the estimates of inactive users and antennas and the variances of inactive users to
+zero itself, so an inactive user gets zero ``x`` and zero gain whatever ``sch_pass_h`` carries. A
+pivot floor below ``PFD_FLOOR_MIN`` acts as ``PFD_FLOOR_MIN``. Each user's gain accumulator
+saturates at ``2^44 - 1``, which changes no ``q0``, because any sum of ``2^42`` or more gives the
+largest ``q0``. ``slv_q0_valid`` is asserted with the ``slv_out_valid`` of the position that carried
+``sch_pass_last``, and ``slv_q0`` holds its value until the last position of the next pass has been
+accumulated.
+
+The reciprocal ``pfd_slv_recip`` is a module of its own, which ``pfd_map`` also instantiates. Its
+result follows ``in_valid`` by ``LATENCY`` (3) cycles, and ``out_y`` and ``out_e`` hold until the
+next result. ``in_d`` must lie in 1 to ``2^18 - 1`` and should come from a register, because the
+first stage holds the normalizing shift and the seed table.
+
+======================== ===== ============ =================================================
+signal                   dir   width        meaning
+======================== ===== ============ =================================================
+in_valid                 in    1            a divisor
+in_d                     in    18           ``d``
+out_valid                out   1            ``LATENCY`` cycles after ``in_valid``
+out_y                    out   19           ``y``, with ``1/d ~ y * 2^-(17 + e)``
+out_e                    out   5            ``e = bitlen(d)``
+======================== ===== ============ =================================================
+
+The seed table ``pfd_slv_recip_table.v`` is written by ``rtl/slv/gen_recip_table.py``.
 
 pfd_ic
 ~~~~~~
@@ -241,7 +356,7 @@ sch_tz_addr              in    9              beat index ``j``
 sch_tz_user              in    3              user
 sch_tz_z                 in    PFD_PAIR_W     inverse output of the beat
 sch_tz_vbar              in    PFD_PAIR_W     previous soft symbols at ``j`` and ``j + 512``
-sch_tz_q0                in    24             ``q0`` of the user
+sch_tz_q0                in    32             ``q0`` of the user
 sch_tz_sh                in    5              ``sh`` of the user
 sch_tz_last              in    1              beat 511
 ic_tz_valid              out   1              detector output beat
@@ -284,7 +399,7 @@ signal                   dir   width        meaning
 sch_ctx_valid            in    1            pulse, load a user's metric context
 sch_ctx_user             in    3            user
 sch_ctx_mode             in    1            its mode
-sch_ctx_q0               in    24           its ``q0``
+sch_ctx_q0               in    32           its ``q0``
 sch_ctx_var              in    16           its ``var``
 sch_ctx_sh               in    5            its ``sh``
 ic_tz_*                  in                 as driven by pfd_ic
@@ -388,6 +503,54 @@ dec_perr                 out   1            pulse, parity error
 
 Extrinsic beats may come in any step order. A lane accepts a new block only when one of its two
 hard-decision buffers is free, so a decision must reach it before it finishes two more blocks.
+
+The step input of each lane (``ilv_dec_valid``, ``ilv_dec_ready`` and the ``ilv_dec_*`` fields) is
+registered in a skid buffer, so ``ilv_dec_ready`` is a register and depends on no input.
+
+A lane runs three recursions on a common schedule of 32-cycle periods, one window per period. In
+every period it stores the window it receives in one of four window banks, the training recursion
+runs backwards over the window received one period earlier, the forward recursion runs over the
+window received two periods earlier and writes its path metrics into the alpha store (two windows
+of 16 states), and the output recursion runs backwards over the window received three periods
+earlier. The output recursion starts from the training result (or from the terminated values for
+window 31), reads the alpha store in reverse and produces the window's extrinsic values and hard
+decisions in descending step order. The schedule stalls only while a step of the window being
+received is missing. A block starts at a period boundary, so the first step of a block that is not
+offered when the previous block's last window ends waits for the next boundary, at most 31 cycles.
+
+Every add-compare-select step adds the candidates' path metrics and branch metrics, compares all
+pairs on the wrapped 16-bit difference (a tie goes to the lower candidate) and selects one-hot, with
+no normalization. A backward recursion takes the eight branches of a state as its candidates. The
+forward recursion takes up to eight predecessor slots per state, which the table builds after reset
+and after every write (130 cycles, during which the lanes take no step): the first branch from a
+source state to a next state opens a slot, and parallel branches add their code symbols to it. The
+branch-metric stage gives a slot the largest metric of its code symbols, one cycle ahead of the
+loop. A table is therefore decoded exactly when no state has more than eight predecessor states, and
+every state with a valid branch must also have an entering one. The branch metric of this version is
+the QPSK metric on code bits 0 and 1, for either table, and bit 0 of the message symbol is the
+message bit.
+
+=========================================================== ========
+figure                                                      cycles
+=========================================================== ========
+steps of one block, blocks back to back                     1,024
+last step accepted to the last extrinsic beat, no stall     104
+last extrinsic beat to ``dec_done_valid``                   6
+predecessor build after reset or a table write              130
+=========================================================== ========
+
+A lane decodes with the table of its mode. A block of the other mode waits until the lane has
+finished every block in flight, and the lane then changes tables. Table 1 resets to the four-state
+code for 16-QAM with parity-check polynomials 5 and 2 (octal) and two uncoded bits: the state is
+``y0[t] + 2 y0[t-1]``, the branch index is the message symbol ``x1 + 2 x2 + 4 x3``, the next state
+is ``(y0[t-1] xor x1) + 2 y0[t]`` and the code symbol is ``y0[t] + 2 x1 + 4 x2 + 8 x3``.
+
+Word ``w`` of a hard-decision buffer holds steps ``32w`` to ``32w + 31``, step ``32w + i`` in bit
+``i``. The CRC check reads each word as it is written, one byte per cycle, and ``dec_done_crc``
+reports the register check alone (the rule for a user with zero gain is applied by ``pfd_sch``). A
+packet is the header word followed by words 0 to 31, with word 31 cut to its 14 payload bits.
+Packets leave in the order of their release decisions, and of two released in the same cycle the
+lower user goes first.
 
 pfd_sch
 ~~~~~~~

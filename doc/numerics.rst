@@ -144,8 +144,13 @@ Inverse transform of the combiner output
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The engine takes ``Y`` at 24 bits as it comes and carries full growth. The combiner records each
-user's peak ``PY`` while writing. The output shift is ``sh = max(0, bitlen(PY) - 9)``
-(``PFD_INV_PEAK_BIAS``) and the output is
+user's peak ``PY`` while writing. The output shift is
+
+``sh = max(0, bitlen(PY) - 9, bitlen(q0) - 13)``
+
+(``PFD_INV_PEAK_BIAS`` = 9) with ``q0`` the user's gain from the same pass. The second term keeps
+room for the bias, which is added at the output's scale and approaches ``q0`` when the residual
+is small. The output is
 
 ``z = sat(rshr(x_out, sh), 16)``
 
@@ -170,8 +175,9 @@ the first iteration, zero for inactive users), the exact integer matrix is
 (15 fractional bits). This is the conjugate of the matrix of Equation 2-18, because the
 coefficients multiply the received spectrum without conjugation in Equation A-57: with it the gain
 ``sum_a P[s][a] H[s][a]`` is real and below 1 in the first iteration. Only ``a >= b`` is formed. With ``m = max_a G[a][a]`` the normalization is
-``r = max(0, bitlen(m) - 17)`` and the normalized matrix is ``A = rshr(G, r)`` element-wise (real
-and imaginary parts separately), 18-bit signed with diagonal entries below ``2^17``.
+``r = max(0, bitlen(m) - 17)`` and the normalized matrix is ``A = sat(rshr(G, r), 18)``
+element-wise (real and imaginary parts separately). The saturation acts only when rounding carries
+an entry to exactly ``2^17``.
 
 Reciprocal
 ~~~~~~~~~~
@@ -225,7 +231,9 @@ The gain of Equation A-58 is accumulated from the forward values, which keeps it
 ``t[s] = sum_i rshr(|w1[i]|^2 * y[i], e[i] + r - 4)``
 
 per subcarrier (22 fractional bits), where ``|w1|^2`` is the exact sum of squares. Over the pass,
-``acc[s] = sum_k t[s]`` exactly and ``q0[s] = min(rshr(acc[s], 10), 2^24 - 1)``, unsigned Q2.22.
+``acc[s] = sum_k t[s]`` exactly and ``q0[s] = min(rshr(acc[s], 10), 2^32 - 1)``, unsigned Q10.22.
+The gain stays below 1 in the first iteration, but it approaches ``1 / var`` in later ones, which
+can exceed 100 for a user whose soft symbols are nearly certain.
 
 Combiner
 --------
