@@ -1,0 +1,606 @@
+#!/usr/bin/env python3
+"""Test vectors from the bit-true model: FFT engines, solver, decoder and whole jobs."""
+
+import argparse
+import json
+import math
+import os
+import pathlib
+import sys
+
+# the solver's 4x4 systems run many times slower with threaded BLAS on a busy machine
+for variable in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
+    os.environ.setdefault(variable, "1")
+
+import numpy as np
+
+import pfd_bittrue as bt
+import pfd_link as link
+
+CASES = pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases"
+
+
+# hex helpers
+
+def mask(value, width):
+    return int(value) & ((1 << width) - 1)
+
+
+def word(fields):
+    """Hex of fields packed from bit 0 upwards; fields are (value, width) pairs."""
+    value = 0
+    shift = 0
+    for field, width in fields:
+        value |= mask(field, width) << shift
+        shift += width
+    return format(value, f"0{(shift + 3) // 4}x")
+
+
+def cx_fields(value, width):
+    return [(value.re, width), (value.im, width)]
+
+
+def write_lines(path, lines):
+    path.parent.mkdir(parents=True, exist_ok=True)
+    path.write_text("".join(f"{line}\n" for line in lines))
+
+
+def write_values(path, values, width):
+    write_lines(path, [word([(value, width)]) for value in values])
+
+
+def item(cx, index):
+    return bt.Cx(int(cx.re[index]), int(cx.im[index]))
+
+
+def beat_words(beats, width):
+    return [word(cx_fields(low, width) + cx_fields(high, width)) for low, high in beats]
+
+
+def pair_beats(time_values, width):
+    """Beats of a time-order stream: indices j (low half) and j + 512."""
+    return beat_words(bt.forward_input_beats(time_values), width)
+
+
+def position_beats(position_values, width):
+    """Beats of a position-order stream: positions 2j (low half) and 2j + 1."""
+    return beat_words(bt.forward_output_beats(position_values), width)
+
+
+# FFT vectors
+
+def fft_forward_input(rng, kind):
+    n = np.arange(bt.N)
+    if kind == "uniform_full":
+        re, im = rng.integers(-32768, 32768, bt.N), rng.integers(-32768, 32768, bt.N)
+    elif kind == "gaussian":
+        re = np.clip(np.rint(rng.normal(0, 4096, bt.N)), -32768, 32767)
+        im = np.clip(np.rint(rng.normal(0, 4096, bt.N)), -32768, 32767)
+    elif kind == "small":
+        re, im = rng.integers(-100, 101, bt.N), rng.integers(-100, 101, bt.N)
+    elif kind == "one_lsb":
+        re, im = rng.integers(-1, 2, bt.N), rng.integers(-1, 2, bt.N)
+    elif kind == "min_negative":
+        re, im = np.full(bt.N, -32768), np.full(bt.N, -32768)
+    elif kind == "peak_32768":
+        re, im = rng.integers(-16000, 16000, bt.N), rng.integers(-16000, 16000, bt.N)
+        re[17] = -32768
+    elif kind == "zero":
+        re, im = np.zeros(bt.N), np.zeros(bt.N)
+    elif kind == "impulse":
+        re, im = np.zeros(bt.N), np.zeros(bt.N)
+        re[0] = 32767
+    elif kind == "dc_full":
+        re, im = np.full(bt.N, 32767), np.full(bt.N, -32767)
+    elif kind == "tone_37":
+        phase = 2 * math.pi * 37 * n / bt.N
+        re, im = np.rint(23170 * np.cos(phase)), np.rint(23170 * np.sin(phase))
+    elif kind == "soft_symbols":
+        re = (1 - 2 * rng.integers(0, 2, bt.N)) * 11585
+        im = (1 - 2 * rng.integers(0, 2, bt.N)) * 11585
+    else:
+        raise ValueError(f"unknown forward input {kind}")
+    return bt.Cx(np.asarray(re, dtype=np.int64), np.asarray(im, dtype=np.int64))
+
+
+def fft_inverse_input(rng, kind):
+    top = (1 << 23) - 1
+    if kind == "uniform_full":
+        re, im = rng.integers(-top - 1, top + 1, bt.N), rng.integers(-top - 1, top + 1, bt.N)
+    elif kind == "gaussian":
+        re = np.clip(np.rint(rng.normal(0, 1 << 16, bt.N)), -top - 1, top)
+        im = np.clip(np.rint(rng.normal(0, 1 << 16, bt.N)), -top - 1, top)
+    elif kind == "small":
+        re, im = rng.integers(-300, 301, bt.N), rng.integers(-300, 301, bt.N)
+    elif kind == "min_negative":
+        re, im = np.full(bt.N, -top - 1), np.full(bt.N, -top - 1)
+    elif kind == "flat_saturating":
+        re, im = np.full(bt.N, top), np.zeros(bt.N)
+    elif kind == "single_bin":
+        re, im = np.zeros(bt.N), np.zeros(bt.N)
+        re[5], im[5] = top, -top
+    elif kind == "zero":
+        re, im = np.zeros(bt.N), np.zeros(bt.N)
+    else:
+        raise ValueError(f"unknown inverse input {kind}")
+    return bt.Cx(np.asarray(re, dtype=np.int64), np.asarray(im, dtype=np.int64))
+
+
+def range_report(kind):
+    events = ["range event: %s min %d max %d width %d" % event for event in bt.monitor.events]
+    bt.monitor.clear()
+    return [f"{kind}: {line}" for line in events]
+
+
+def generate_fft(case, seed, out):
+    rng = np.random.default_rng(seed)
+    names = []
+    bt.monitor.clear()
+    for kind in case["forward"]:
+        samples = fft_forward_input(rng, kind)
+        shift = bt.input_shift(bt.peak(samples))
+        spectrum = bt.forward_transform(samples, shift)
+        folder = out / f"fwd_{kind}"
+        write_lines(folder / "in.hex", pair_beats(samples, 16))
+        write_values(folder / "shift.hex", [shift], 4)
+        write_values(folder / "peak.hex", [bt.peak(samples)], 16)
+        write_lines(folder / "out.hex", position_beats(spectrum, 16))
+        write_lines(folder / "out_soft.hex", position_beats(bt.soft_symbol_transform(samples, shift), 16))
+        names.append(folder.name)
+    for kind in case["inverse"]:
+        y = fft_inverse_input(rng, kind)
+        sh = bt.inverse_output_shift(bt.peak(y))
+        z, saturated = bt.inverse_transform(y, sh)
+        folder = out / f"inv_{kind}"
+        write_lines(folder / "in.hex", beat_words(bt.inverse_input_beats(y), 24))
+        write_values(folder / "sh.hex", [sh], 5)
+        write_values(folder / "peak.hex", [bt.peak(y)], 24)
+        write_lines(folder / "out.hex", beat_words(bt.inverse_output_beats(z), 16))
+        write_lines(folder / "sat.hex", [word([(saturated[j], 1), (saturated[j + bt.N // 2], 1)])
+                                         for j in range(bt.N // 2)])
+        names.append(folder.name)
+    write_lines(out / "cases.txt", names)
+    return names + range_report("fft")
+
+
+# solver vectors
+
+def solver_inputs(rng, spec):
+    """Estimates (positions, Cx of object arrays), N0, variances, floor, masks for one case."""
+    users = int(str(spec.get("users", "0xff")), 0)
+    antennas = int(str(spec.get("antennas", "0xf")), 0)
+    floor = max(int(spec.get("floor", 64)), bt.FLOOR_MIN)
+    source = spec.get("source", "link")
+    if source == "link":
+        block = link.make_block(rng, users, antennas, spec.get("ebn0_db", 3.0), profile=spec.get("profile", "equal5"))
+        h_natural, n0 = block["h"], block["n0"]
+    elif source == "full_scale":
+        h_natural = bt.Cx(rng.integers(-2048, 2048, (bt.N, bt.NU, bt.NA)), rng.integers(-2048, 2048, (bt.N, bt.NU, bt.NA)))
+        n0 = int(spec.get("n0", 1 << 19))
+    elif source == "aligned_max":
+        h_natural = bt.Cx(np.full((bt.N, bt.NU, bt.NA), -2048), np.full((bt.N, bt.NU, bt.NA), -2048))
+        n0 = int(spec.get("n0", (1 << 20) - 1))
+    else:
+        raise ValueError(f"unknown solver source {source}")
+    if "n0" in spec:
+        n0 = int(spec["n0"])
+    h_natural = bt.Cx(np.asarray(h_natural.re, dtype=np.int64).copy(), np.asarray(h_natural.im, dtype=np.int64).copy())
+    for u in spec.get("zero_users", []):
+        for k in spec.get("zero_subcarriers", range(bt.N)):
+            h_natural.re[k, u, :] = 0
+            h_natural.im[k, u, :] = 0
+    variances = spec.get("var", "one")
+    if variances == "one":
+        var = [bt.VAR_ONE] * bt.NU
+    elif variances == "random":
+        var = [int(v) for v in rng.integers(0, bt.VAR_ONE + 1, bt.NU)]
+    else:
+        var = [int(v) for v in variances]
+    return h_natural, n0, var, floor, users, antennas
+
+
+def generate_solver(case, seed, out):
+    rng = np.random.default_rng(seed)
+    names = []
+    report = []
+    for spec in case["cases"]:
+        bt.monitor.clear()
+        h_natural, n0, var, floor, users, antennas = solver_inputs(rng, spec)
+        h = bt.Cx(bt.as_object(h_natural.re)[bt.SUBCARRIER_OF_POSITION], bt.as_object(h_natural.im)[bt.SUBCARRIER_OF_POSITION])
+        solved = bt.solver_pass(h, var, n0, floor, users, antennas)
+        q0 = [bt.gain(solved["acc"][u]) if (users >> u) & 1 else 0 for u in range(bt.NU)]
+        folder = out / spec["name"]
+        write_values(folder / "params.hex", [users, antennas, n0, floor] + [var[u] for u in range(bt.NU)], 32)
+        write_lines(folder / "h.hex", [word(sum((cx_fields(item(h, (p, u, a)), 12) for u in range(bt.NU)
+                                                 for a in range(bt.NA)), [])) for p in range(bt.N)])
+        write_lines(folder / "x.hex", [word(sum((cx_fields(item(solved["x"][u][a], p), bt.X_W) for u in range(bt.NU)
+                                                 for a in range(bt.NA)), [])) for p in range(bt.N)])
+        write_values(folder / "r.hex", solved["r"], 6)
+        write_values(folder / "clamps.hex", solved["clamps"], 3)
+        write_values(folder / "flags.hex", sum(np.asarray(solved["clamped"][a], dtype=np.int64) << a
+                                               for a in range(bt.NA)), 4)
+        write_lines(folder / "t.hex", [" ".join(format(int(solved["t"][u][p]), "x") for u in range(bt.NU))
+                                       for p in range(bt.N)])
+        write_lines(folder / "pivots.hex", [" ".join(format(int(solved["d"][a][p]), "x") for a in range(bt.NA))
+                                            for p in range(bt.N)])
+        write_lines(folder / "q0.hex", [word([(q, bt.GAIN_W) for q in q0])])
+        names.append(folder.name)
+        report.append(f"{folder.name}: clamps {int(np.sum(solved['clamps']))} q0 {q0}")
+        report.extend(range_report(folder.name))
+    write_lines(out / "cases.txt", names)
+    return report
+
+
+# decoder vectors
+
+def quantize_llr(values):
+    return np.clip(np.rint(values * 4), -bt.LLR_MAX, bt.LLR_MAX).astype(np.int64)
+
+
+def decoder_llrs(rng, spec, code_bits):
+    kind = spec.get("llr", "awgn")
+    signs = 1 - 2 * code_bits
+    if kind == "noiseless":
+        return signs * int(spec.get("magnitude", 40))
+    if kind == "awgn":
+        snr = 10 ** (spec.get("ebn0_db", 3.0) / 10)
+        sigma = math.sqrt(1 / (2 * 0.5 * snr))
+        received = signs + rng.normal(0, sigma, len(code_bits))
+        return quantize_llr(2 * received / sigma ** 2)
+    if kind == "zero":
+        return np.zeros(len(code_bits), dtype=np.int64)
+    if kind == "random":
+        return rng.integers(-bt.LLR_MAX, bt.LLR_MAX + 1, len(code_bits))
+    raise ValueError(f"unknown llr kind {kind}")
+
+
+def generate_decoder(case, seed, out):
+    rng = np.random.default_rng(seed)
+    names = []
+    for spec in case["cases"]:
+        table = bt.conv_23_35_table() if spec.get("table") == "23_35" else bt.conv57_table()
+        memory = 4 if spec.get("table") == "23_35" else 2
+        payload, inputs = link.terminated_message(rng, memory)
+        code_bits, final_state = bt.encode(table, inputs)
+        assert final_state == 0
+        llr = decoder_llrs(rng, spec, code_bits)
+        bt.monitor.clear()
+        result = bt.max_log_map(table, llr)
+        if bt.monitor.events:
+            raise RuntimeError(f"path metric spread out of range in {spec['name']}: {bt.monitor.events[:3]}")
+        crc_ok = bt.crc16(result["hard"][:bt.QPSK_MSG_BITS]) == 0
+        folder = out / spec["name"]
+        write_lines(folder / "trellis.hex", [format(w, "04x") for w in table.words()])
+        write_values(folder / "llr.hex", llr, 8)
+        write_values(folder / "ext.hex", result["extrinsic"], 8)
+        write_values(folder / "app.hex", result["app"], 32)
+        write_values(folder / "msg_app.hex", result["message_app"], 32)
+        write_values(folder / "hard.hex", result["hard"], 1)
+        write_values(folder / "crc.hex", [int(crc_ok)], 1)
+        write_values(folder / "msg.hex", inputs, 1)
+        write_lines(folder / "payload.hex", payload_words(result["hard"]))
+        names.append(folder.name)
+    write_lines(out / "cases.txt", names)
+    return names
+
+
+def payload_words(hard):
+    bits = list(hard[:bt.QPSK_PAYLOAD_BITS]) + [0] * (32 * 32 - bt.QPSK_PAYLOAD_BITS)
+    return [format(sum(int(bits[32 * w + i]) << i for i in range(32)), "08x") for w in range(32)]
+
+
+# whole jobs
+
+ADDR = {"CTRL": 0x004, "STATUS": 0x008, "DESC0": 0x020, "DESC1": 0x024, "DESC2": 0x028, "PUSH": 0x038,
+        "PIVOT_FLOOR": 0x040, "PERM_CTRL": 0x050, "PERM_DATA": 0x054, "PERM_COMMIT": 0x058,
+        "PERM_VALID": 0x05C, "CNT_JOBS": 0x070, "CNT_CRC_FAIL": 0x074, "CNT_PIVOT": 0x078, "CNT_SAT": 0x07C}
+
+STATUS_CODES = {"OK": 0, "CRC": 1, "INVALID": 2, "ABORTED": 3, "MALFORMED": 4, "MISSING": 5,
+                "TIMEOUT": 6, "WATCHDOG": 7, "PARITY": 8}
+
+
+def parse_mask(value):
+    return int(str(value), 0)
+
+
+def job_settings(job, defaults):
+    settings = dict(defaults)
+    settings.update(job)
+    users = parse_mask(settings["users"])
+    caps = settings.get("caps", 5)
+    caps = [int(caps)] * bt.NU if not isinstance(caps, list) else [int(c) for c in caps]
+    banks = list(settings.get("banks", range(bt.NU)))
+    banks = banks + [0] * (bt.NU - len(banks))
+    settings.update({"users_mask": users, "antennas_mask": parse_mask(settings.get("antennas", "0xf")),
+                     "caps_list": caps, "banks_list": [int(b) for b in banks],
+                     "prefix": int(settings.get("prefix", 64))})
+    return settings
+
+
+def descriptor_writes(settings):
+    users = settings["users_mask"]
+    writes = [(ADDR["DESC0"], mask(settings["tag"], 8) | mask(settings["block"], 16) << 8 | users << 24),
+              (ADDR["DESC1"], settings["antennas_mask"] | settings["prefix"] << 8)]
+    for i in range(4):
+        value = 0
+        for half in range(2):
+            u = 2 * i + half
+            field = mask(settings["caps_list"][u], 4) | mask(settings["banks_list"][u], 4) << 4
+            value |= field << (16 * half)
+        writes.append((ADDR["DESC2"] + 4 * i, value))
+    writes.append((ADDR["PUSH"], 1))
+    return writes
+
+
+def descriptor_valid(settings):
+    active = [u for u in range(bt.NU) if (settings["users_mask"] >> u) & 1]
+    if not active:
+        return False
+    if any(not 1 <= settings["caps_list"][u] <= 8 for u in active):
+        return False
+    if not 16 <= settings["prefix"] <= 128:
+        return False
+    banks = [settings["banks_list"][u] for u in active]
+    return len(set(banks)) == len(banks)
+
+
+def stream_lines(samples_with_prefix, number, truncate=None, bad_check=False):
+    """Antenna beats as 'tdata tuser tlast' lines."""
+    count = samples_with_prefix.re.shape[0] if truncate is None else truncate
+    lines = []
+    for j in range(count):
+        tdata = word([(samples_with_prefix.re[j], 16), (samples_with_prefix.im[j], 16)])
+        tuser = (bt.start_tuser(number) ^ (int(bad_check) << 17)) if j == 0 else 0
+        lines.append(f"{tdata} {tuser:07x} {int(j == count - 1)}")
+    return lines
+
+
+def estimate_lines(h, eh, n0, number):
+    lines = [f"{word([(n0, 20), (eh, 4)])} {bt.start_tuser(number):07x} 0"]
+    for k in range(bt.N):
+        for u in range(bt.NU):
+            for a in range(bt.NA):
+                last = int(k == bt.N - 1 and u == bt.NU - 1 and a == bt.NA - 1)
+                lines.append(f"{word([(h.re[k, u, a], 12), (h.im[k, u, a], 12)])} 0000000 {last}")
+    return lines
+
+
+def write_taps(folder, result, settings):
+    folder.mkdir(parents=True, exist_ok=True)
+    for a in range(bt.NA):
+        if (settings["antennas_mask"] >> a) & 1:
+            write_lines(folder / f"r_ant{a}.hex", position_beats(result["r_spectrum"][a], 16))
+    write_values(folder / "shift.hex", [result["s"]], 4)
+    for taps in result["iterations"]:
+        it_folder = folder / f"iter{taps['iteration']}"
+        write_lines(it_folder / "q0.hex", [word([(q, bt.GAIN_W) for q in taps["q0"]])])
+        write_lines(it_folder / "var.hex", [word([(v, 16) for v in taps["var"]])])
+        write_lines(it_folder / "sv.hex", [word([(v, 4) for v in taps["sv"]])])
+        write_values(it_folder / "fb.hex", [taps["feedback_users"]], 8)
+        write_values(it_folder / "r.hex", taps["r"], 6)
+        write_values(it_folder / "clamps.hex", taps["clamps"], 3)
+        write_lines(it_folder / "x.hex", [word(sum((cx_fields(item(taps["x"][u][a], p), bt.X_W) for u in range(bt.NU)
+                                                    for a in range(bt.NA)), [])) for p in range(bt.N)])
+        sh_fields = []
+        for u in range(bt.NU):
+            sh_fields.append((taps["users"][u]["sh"] if u in taps["users"] else 0, 5))
+        write_lines(it_folder / "sh.hex", [word(sh_fields)])
+        for u, user in taps["users"].items():
+            user_folder = it_folder / f"user{u}"
+            write_lines(user_folder / "y.hex", [word(cx_fields(item(user["y"], p), 24)) for p in range(bt.N)])
+            write_lines(user_folder / "z.hex", pair_beats(user["z"], 16))
+            write_lines(user_folder / "zsat.hex", [word([(user["z_saturated"][j], 1),
+                                                         (user["z_saturated"][j + bt.N // 2], 1)])
+                                                   for j in range(bt.N // 2)])
+            write_lines(user_folder / "zt.hex", pair_beats(user["zt"], 16))
+            llr = user["llr_channel"]
+            write_lines(user_folder / "llr.hex", [word([(llr[2 * j], 8), (llr[2 * j + 1], 8),
+                                                        (llr[2 * (j + 512)], 8), (llr[2 * (j + 512) + 1], 8)])
+                                                  for j in range(bt.N // 2)])
+            write_values(user_folder / "llr_code.hex", user["llr_code"], 8)
+            write_values(user_folder / "ext.hex", user["extrinsic"], 8)
+            write_values(user_folder / "app.hex", user["app"], 32)
+            write_values(user_folder / "msg_app.hex", user["message_app"], 32)
+            write_values(user_folder / "hard.hex", user["hard"], 1)
+            write_values(user_folder / "crc.hex", [int(user["crc_ok"])], 1)
+            write_values(user_folder / "soft.hex", user["soft"], 16)
+            write_values(user_folder / "var_next.hex", [user["var_next"]], 16)
+            write_values(user_folder / "soft_peak.hex", [user["soft_peak"]], 16)
+            if "vbar_time" in user:
+                write_lines(user_folder / "gather.hex", pair_beats(user["vbar_time"], 16))
+                write_lines(user_folder / "vbar_spectrum.hex", position_beats(user["vbar_spectrum"], 16))
+
+
+def generate_top(case, seed, out):
+    rng = np.random.default_rng(seed)
+    defaults = case.get("defaults", {})
+    floor = max(int(case.get("pivot_floor", 64)), bt.FLOOR_MIN)
+    writes = []
+    ports = {a: [] for a in range(bt.NA)}
+    estimates = []
+    bits = []
+    status = []
+    summary = []
+    job_lines = []
+    aborted_packets = {}
+    counters = {"jobs": 0, "crc_fail": 0, "pivot": 0, "sat": 0}
+    counters_known = True
+    loaded_banks = {}
+
+    writes.append(("W", ADDR["PIVOT_FLOOR"], int(case.get("pivot_floor", 64))))
+    writes.append(("W", ADDR["CTRL"], 1))
+
+    for job in case["jobs"]:
+        settings = job_settings(job, defaults)
+        users = settings["users_mask"]
+        antennas = settings["antennas_mask"]
+        tag = int(settings["tag"])
+        number = int(settings["block"]) & 0xFFFF
+        inject = settings.get("inject", "none")
+
+        # permutation banks
+        tables = {}
+        for u in range(bt.NU):
+            if (users >> u) & 1:
+                bank = settings["banks_list"][u]
+                if bank not in loaded_banks:
+                    loaded_banks[bank] = link.random_permutation(rng)
+                    writes.append(("W", ADDR["PERM_CTRL"], bank))
+                    writes.extend(("W", ADDR["PERM_DATA"], int(entry)) for entry in loaded_banks[bank])
+                    writes.append(("W", ADDR["PERM_COMMIT"], 1))
+                    writes.append(("P", ADDR["STATUS"], 1 << 16, 0))
+                tables[u] = loaded_banks[bank]
+        writes.extend(("W", address, value) for address, value in descriptor_writes(settings))
+        valid = descriptor_valid(settings)
+
+        # block
+        block = link.make_block(rng, users if users else 1, antennas, float(settings.get("ebn0_db", 3.0)),
+                                prefix=settings["prefix"] if 16 <= settings["prefix"] <= 128 else 64,
+                                profile=settings.get("profile", "equal5"),
+                                user_power_db=settings.get("user_power_db"),
+                                tables={u: tables.get(u, link.random_permutation(rng)) for u in range(bt.NU)})
+        h, n0 = block["h"], block["n0"]
+        if "n0" in settings:
+            n0 = int(settings["n0"])
+        for u, subcarriers in settings.get("zero_estimates", {}).items():
+            for k in (range(bt.N) if subcarriers == "all" else subcarriers):
+                h.re[k, int(u), :] = 0
+                h.im[k, int(u), :] = 0
+        send = settings.get("send_blocks", True)
+        if send:
+            for a in range(bt.NA):
+                if (antennas >> a) & 1:
+                    stream = block["streams"][a]
+                else:
+                    noise = rng.integers(-2000, 2000, (2, bt.N + block["prefix"]))
+                    stream = bt.Cx(noise[0], noise[1])
+                truncate = None
+                if inject == "short_antenna" and a == int(settings.get("short_port", 0)):
+                    truncate = block["prefix"] + int(settings.get("short_length", 500))
+                if inject == "missing_antenna" and a == int(settings.get("missing_port", 0)):
+                    continue
+                bad_check = inject == "bad_check" and a == int(settings.get("bad_port", 0))
+                ports[a].extend(stream_lines(stream, number, truncate, bad_check))
+            estimates.extend(estimate_lines(h, block["eh"], n0, number))
+
+        job_lines.append(f"{tag:02x} {number:04x} {users:02x} {antennas:x} {settings['prefix']:02x} {inject}")
+        word0 = tag | number << 16
+        if not valid:
+            status.append((word0 | STATUS_CODES["INVALID"] << 8, users, 0, 0, [0xFFFFFFFF] * 4))
+            summary.append(f"job {tag}: INVALID")
+            counters["jobs"] += 1
+            continue
+        if inject in ("short_antenna", "missing_antenna", "bad_check"):
+            code = STATUS_CODES["MALFORMED"] if inject == "short_antenna" else STATUS_CODES["MISSING"]
+            status.append((word0 | code << 8, users, 0, 0, [0xFFFFFFFF, 0xFF, 0, 0]))
+            summary.append(f"job {tag}: {inject}")
+            counters["jobs"] += 1
+            continue
+
+        bt.monitor.clear()
+        result = bt.detect_job(block["samples"], h, n0, block["eh"], users, antennas, [0] * bt.NU,
+                               settings["caps_list"], tables, floor,
+                               gather_released=bool(case.get("gather_released", True)))
+        summary.extend(range_report(f"job {tag}"))
+        write_taps(out / "taps" / f"job{tag:02x}", result, settings)
+
+        # packets in release order, then user order
+        packets = []
+        for u, release in sorted(result["released"].items(), key=lambda entry: (entry[1]["iterations"], entry[0])):
+            header = tag | u << 8 | int(release["crc_ok"]) << 11 | release["iterations"] << 12
+            words = [format(header, "08x")] + payload_words(release["hard"])
+            packets.append([f"{w} {int(i == len(words) - 1)}" for i, w in enumerate(words)])
+        crc_users = sum(1 << u for u, release in result["released"].items() if release["crc_ok"])
+        iterations_word = sum(release["iterations"] << (4 * u) for u, release in result["released"].items())
+        pivots = min(result["pivots"], 0xFFFF)
+        ok = crc_users == users
+        code = STATUS_CODES["OK"] if ok else STATUS_CODES["CRC"]
+        counters["jobs"] += 1
+        counters["crc_fail"] += sum(1 for release in result["released"].values() if not release["crc_ok"])
+        counters["pivot"] += sum(int(np.sum(taps["clamps"])) for taps in result["iterations"])
+        counters["sat"] += sum(int(np.sum(user["z_saturated"])) for taps in result["iterations"]
+                               for user in taps["users"].values())
+        if inject == "abort":
+            status.append((word0 | STATUS_CODES["ABORTED"] << 8, users, 0, 0, [0xFFFFFFFF, 0xFF, 0, 0]))
+            aborted_packets[tag] = packets
+            counters_known = False
+        else:
+            status.append((word0 | code << 8, users | crc_users << 8 | pivots << 16, iterations_word, 0,
+                           [0xFFFFFFFF, 0xFFFFFFFF, 0xFFFFFFFF, 0]))
+            for packet in packets:
+                bits.extend(packet)
+
+        # errors against the transmitted payload
+        for u, release in sorted(result["released"].items()):
+            errors = int(np.sum(release["hard"][:bt.QPSK_PAYLOAD_BITS] != block["payloads"][u]))
+            summary.append(f"job {tag} user {u}: iterations {release['iterations']} crc_ok {int(release['crc_ok'])}"
+                           f" payload errors {errors}")
+        summary.append(f"job {tag}: status {code if inject != 'abort' else 'ABORTED'} pivots {result['pivots']}"
+                       f" s {result['s']} eh {block['eh']} n0 {n0}")
+
+    # files
+    write_lines(out / "regs.txt", [f"{kind} {fields[0]:03x} {' '.join(format(f, 'x') for f in fields[1:])}"
+                                   for kind, *fields in writes])
+    for a in range(bt.NA):
+        write_lines(out / f"ant{a}.hex", ports[a])
+    write_lines(out / "est.hex", estimates)
+    write_lines(out / "bits.hex", bits)
+    status_lines = []
+    for word0, word1, word2, word3, masks in status:
+        for i, value in enumerate((word0, word1, word2, word3)):
+            status_lines.append(f"{value:08x} {int(i == 3)} {masks[i]:08x}")
+    write_lines(out / "status.hex", status_lines)
+    write_lines(out / "jobs.txt", job_lines)
+    for tag, packets in aborted_packets.items():
+        write_lines(out / f"bits_aborted_job{tag:02x}.hex", [line for packet in packets for line in packet])
+    finals = [f"{ADDR['CNT_JOBS']:03x} {counters['jobs']:08x}"]
+    if counters_known:
+        finals.append(f"{ADDR['CNT_CRC_FAIL']:03x} {counters['crc_fail']:08x}")
+        finals.append(f"{ADDR['CNT_PIVOT']:03x} {counters['pivot']:08x}")
+        finals.append(f"{ADDR['CNT_SAT']:03x} {counters['sat']:08x}")
+    write_lines(out / "final_reads.txt", finals)
+    write_lines(out / "summary.txt", summary)
+    return summary
+
+
+# command line
+
+GENERATORS = {"fft": generate_fft, "solver": generate_solver, "decoder": generate_decoder, "top": generate_top}
+
+
+def load_case(kind, path):
+    path = pathlib.Path(path) if path else CASES / f"{kind}.json"
+    case = json.loads(path.read_text())
+    if case.get("kind") != kind:
+        raise SystemExit(f"{path}: kind is {case.get('kind')}, expected {kind}")
+    return case, path
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("kind", choices=sorted(GENERATORS) + ["all"])
+    parser.add_argument("--out", required=True, help="build folder for the vectors")
+    parser.add_argument("--case", help="case description (JSON); default dv/tests/cases/<kind>.json")
+    parser.add_argument("--seed", type=int, help="overrides the case's seed")
+    args = parser.parse_args(argv)
+    out = pathlib.Path(args.out)
+
+    if args.kind == "all":
+        for path in sorted(CASES.glob("*.json")):
+            case = json.loads(path.read_text())
+            seed = args.seed if args.seed is not None else case["seed"]
+            folder = out / "top" / path.stem if case["kind"] == "top" else out / path.stem
+            GENERATORS[case["kind"]](case, seed, folder)
+            print(f"{path.name}: {folder}")
+        return 0
+
+    case, path = load_case(args.kind, args.case)
+    seed = args.seed if args.seed is not None else case["seed"]
+    report = GENERATORS[args.kind](case, seed, out)
+    for line in report:
+        print(line)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
