@@ -1,0 +1,199 @@
+module pfd_dec_hd (
+    clk,
+    rst_n,
+    alloc_ready,
+    alloc_buffer,
+    block_start,
+    word_valid,
+    word_index,
+    word_data,
+    word_buffer,
+    word_user,
+    word_last,
+    done_valid,
+    done_user,
+    done_pass,
+    rel_valid,
+    rel_send,
+    send_valid,
+    send_buffer,
+    send_user,
+    rd_en,
+    rd_buffer,
+    rd_addr,
+    rd_data,
+    sent_valid,
+    sent_buffer,
+    perr
+);
+
+  `include "pfd_defs.vh"
+
+  localparam integer WORD_W = PFD_WIN;
+  localparam integer WINDOW_W = PFD_LOG2N - $clog2(PFD_WIN);
+  // 1,024 steps of up to 3 message bits
+  localparam integer DEPTH = PFD_QPSK_STEPS * 3 / WORD_W;
+  localparam integer ADDR_W = $clog2(DEPTH);
+  localparam integer USER_W = 3;
+  localparam integer BUFFERS = 2;
+  localparam integer STATE_W = 2;
+  localparam [STATE_W-1:0] ST_FREE = 2'd0;
+  localparam [STATE_W-1:0] ST_WRITING = 2'd1;
+  localparam [STATE_W-1:0] ST_DECODED = 2'd2;
+  localparam [STATE_W-1:0] ST_SENDING = 2'd3;
+
+  input wire clk;
+  input wire rst_n;
+  output wire alloc_ready;
+  output wire alloc_buffer;
+  input wire block_start;
+  input wire word_valid;
+  input wire [WINDOW_W-1:0] word_index;
+  input wire [WORD_W-1:0] word_data;
+  input wire word_buffer;
+  input wire [USER_W-1:0] word_user;
+  input wire word_last;
+  output wire done_valid;
+  output wire [USER_W-1:0] done_user;
+  output wire done_pass;
+  input wire rel_valid;
+  input wire rel_send;
+  output wire send_valid;
+  output wire send_buffer;
+  output wire [USER_W-1:0] send_user;
+  input wire rd_en;
+  input wire rd_buffer;
+  input wire [ADDR_W-1:0] rd_addr;
+  output wire [WORD_W-1:0] rd_data;
+  input wire sent_valid;
+  input wire sent_buffer;
+  output wire perr;
+
+  // buffer states and the order in which decoded blocks wait for their decision
+  reg     [STATE_W-1:0] state_q                           [0:BUFFERS-1];
+  reg     [ USER_W-1:0] user_q                            [0:BUFFERS-1];
+  reg     [        1:0] waiting_q;
+  reg                   waiting_first_q;
+  reg                   waiting_second_q;
+  reg                   last_buffer_q;
+  reg     [ USER_W-1:0] last_user_q;
+
+  wire                  crc_done;
+  wire                  crc_pass;
+  wire                  decision_buffer = waiting_first_q;
+  wire                  free0 = state_q[0] == ST_FREE;
+  wire                  free1 = state_q[1] == ST_FREE;
+
+  integer               buffer;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (buffer = 0; buffer < BUFFERS; buffer = buffer + 1) begin
+        state_q[buffer] <= ST_FREE;
+        user_q[buffer]  <= {USER_W{1'b0}};
+      end
+      waiting_q        <= 2'd0;
+      waiting_first_q  <= 1'b0;
+      waiting_second_q <= 1'b0;
+      last_buffer_q    <= 1'b0;
+      last_user_q      <= {USER_W{1'b0}};
+    end else begin
+      if (block_start) begin
+        state_q[alloc_buffer] <= ST_WRITING;
+      end
+
+      if (word_valid && word_last) begin
+        last_buffer_q <= word_buffer;
+        last_user_q <= word_user;
+        user_q[word_buffer] <= word_user;
+      end
+
+      if (crc_done) begin
+        state_q[last_buffer_q] <= ST_DECODED;
+      end
+
+      if (rel_valid) begin
+        state_q[decision_buffer] <= rel_send ? ST_SENDING : ST_FREE;
+      end
+
+      // decision queue, at most one entry waits while a block completes
+      if (crc_done && (waiting_q == 2'd0 || (waiting_q == 2'd1 && rel_valid))) begin
+        waiting_first_q <= last_buffer_q;
+      end else if (rel_valid) begin
+        waiting_first_q <= waiting_second_q;
+      end
+      if (crc_done) begin
+        waiting_second_q <= last_buffer_q;
+      end
+
+      if (sent_valid) begin
+        state_q[sent_buffer] <= ST_FREE;
+      end
+
+      if (crc_done && !rel_valid) begin
+        waiting_q <= waiting_q + 1'b1;
+      end else if (rel_valid && !crc_done) begin
+        waiting_q <= waiting_q - 1'b1;
+      end
+    end
+  end
+
+  // check
+  pfd_dec_crc u_crc (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .word_valid(word_valid),
+      .word_first(word_index == {WINDOW_W{1'b0}}),
+      .word_last (word_last),
+      .word_data (word_data),
+      .done_valid(crc_done),
+      .done_pass (crc_pass)
+  );
+
+  // buffers
+  wire [BUFFERS*WORD_W-1:0] buffer_rdata;
+  wire [       BUFFERS-1:0] buffer_perr;
+  reg                       rd_buffer_q;
+
+  genvar index;
+  generate
+    for (index = 0; index < BUFFERS; index = index + 1) begin : g_buffer
+      wire write = word_valid && (word_buffer == index);
+      wire read = rd_en && (rd_buffer == index);
+
+      pfd_ram_sp #(
+          .DEPTH(DEPTH),
+          .WIDTH(WORD_W)
+      ) u_ram (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .en   (write || read),
+          .we   (write),
+          .addr (write ? {{(ADDR_W - WINDOW_W) {1'b0}}, word_index} : rd_addr),
+          .wdata(word_data),
+          .rdata(buffer_rdata[index*WORD_W+:WORD_W]),
+          .perr (buffer_perr[index])
+      );
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_buffer_q <= 1'b0;
+    end else if (rd_en) begin
+      rd_buffer_q <= rd_buffer;
+    end
+  end
+
+  assign alloc_ready  = free0 || free1;
+  assign alloc_buffer = !free0;
+  assign done_valid   = crc_done;
+  assign done_user    = last_user_q;
+  assign done_pass    = crc_pass;
+  assign send_valid   = rel_valid && rel_send;
+  assign send_buffer  = decision_buffer;
+  assign send_user    = user_q[decision_buffer];
+  assign rd_data      = buffer_rdata[rd_buffer_q*WORD_W+:WORD_W];
+  assign perr         = |buffer_perr;
+
+endmodule
