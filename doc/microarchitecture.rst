@@ -305,8 +305,8 @@ remaining ``PFD_SLV_LATENCY - 58`` cycles at the lane input, where a subcarrier 
 The unit forces the estimates of inactive users and antennas and the variances of inactive users to
 zero itself, so an inactive user gets zero ``x`` and zero gain whatever ``sch_pass_h`` carries. A
 pivot floor below ``PFD_FLOOR_MIN`` acts as ``PFD_FLOOR_MIN``. Each user's gain accumulator
-saturates at ``2^44 - 1``, which changes no ``q0``, because any sum of ``2^42`` or more gives the
-largest ``q0``. ``slv_q0_valid`` is asserted with the ``slv_out_valid`` of the position that carried
+saturates at ``PFD_GAIN_ACC_W`` bits, which changes no ``q0``, because every sum of
+``2^(PFD_GAIN_W + 10)`` or more gives the largest ``q0``. ``slv_q0_valid`` is asserted with the ``slv_out_valid`` of the position that carried
 ``sch_pass_last``, and ``slv_q0`` holds its value until the last position of the next pass has been
 accumulated.
 
@@ -558,6 +558,136 @@ pfd_sch
 Block slots and their ownership, the estimates framer and the estimate slots, the buffers ``R``,
 ``Vbar``, ``Y`` and the time-domain soft symbols, the sequencing of passes, early termination and
 retirement. It drives the ``sch_*`` signals above and takes the estimates port.
+
+The unit is four modules. ``pfd_sch_estfrm`` is the estimates framer with the two estimate slots,
+``pfd_sch_jobs`` takes jobs, announces them and retires them in order, ``pfd_sch_seq`` sequences
+the head job through its iterations, and ``pfd_sch_buf`` holds ``R``, ``Vbar``, ``Y`` and the
+time-domain soft symbols with their readers and writers.
+
+======================== ===== ============== ===============================================
+signal                   dir   width          meaning
+======================== ===== ============== ===============================================
+s_axis_est_*             in                   estimates port (top level)
+ctl_enable               in    1              start beats bind only while set
+ctl_job_valid            in    1              as driven by pfd_ctl
+ctl_job_desc             in    PFD_DESC_W     as driven by pfd_ctl
+ctl_abort_*              in                   not used yet
+fft_rx_*, fft_fwd_*      in                   as driven by pfd_fft
+fft_inv_*                in                   as driven by pfd_fft, but for ``fft_inv_sat``
+slv_out_valid            in    1              counts ``slv_out_clamps`` for the status
+slv_out_clamps           in    3
+slv_q0_valid, slv_q0     in                   gains of the pass
+ic_y_*, ic_sh_*          in                   combiner output and inverse shifts
+map_var_*, map_sv_peak   in                   variance and soft-value peak per lane
+ilv_assign_ready         in    1              for the lane on ``sch_assign_lane``
+ilv_gather_*             in                   gather beats
+dec_done_*               in                   decoded blocks
+dec_bits_idle            in    1              packets have left
+fft_perr                 in    1              parity error in pfd_fft
+ic_perr                  in    1              parity error in pfd_ic
+ilv_perr                 in    1              parity error in pfd_ilv
+dec_perr                 in    1              parity error in pfd_dec
+======================== ===== ============== ===============================================
+
+Estimates framer
+""""""""""""""""
+
+The framer serves the oldest taken job that it has not finished, as the binding rules of the
+interface specification state. ``ctl_enable`` is looked at on start beats only, as in the sample
+framers: while it is clear, blocks are taken and discarded and no job is bound or ended. A start
+beat that carries the job's number binds the block when an estimate slot is free, and otherwise
+waits on the port with ``tready`` low. A start beat with a newer number ends the job with MISSING
+and waits one cycle more, in which it is looked at against the next job. During a capture a valid
+start beat ends the job with MALFORMED and stays on the port, and so does ``tlast`` before beat
+32,768. Beat 32,768 without ``tlast`` ends it with MALFORMED, and the rest of the block is
+discarded up to the next start beat.
+
+The start beat carries ``N0`` and ``eh``, which are kept per slot in registers. The 32 estimates of
+subcarrier ``k`` are gathered in a shift register and written as one 768-bit word at address
+``bitrev10(k)`` with the last of them, ``H[u][a]`` at bits ``24 (4u + a)`` as on ``sch_pass_h``.
+The port accepts no beat in reset and in the first cycle after the synchronized reset is released.
+
+Jobs and retirement
+"""""""""""""""""""
+
+A job is taken when it is INVALID, or when a sample slot is free, and at most 16 taken jobs wait
+for retirement. A bound job takes the lower free sample slot, is announced on ``sch_bind_*`` one
+cycle after ``sch_job_take``, and holds an estimate slot from its start beat on. The reception of
+the head job ends when both ``fft_rx_done`` and the estimates framer have reported it. Its result is
+MALFORMED if either port saw a wrong length, else MISSING if either saw a newer block, else OK. A
+job whose reception failed releases its sample slot at once and retires with that code. An INVALID
+job retires as soon as every job ahead of it has retired, with zero fields.
+
+The cycle count of a job is reset by each of its two reception reports and counts every cycle
+after, saturating, so the later report starts it. It is set so that it equals the number of cycles
+from the last input beat to the ``sch_retire_valid`` pulse, for ``fft_rx_done`` 5 cycles after the
+last antenna beat. The sample slot is released when every active antenna's spectrum is in ``R``,
+and the estimate slot when the job retires.
+
+Buffers
+"""""""
+
+=================== ============================ ================================ ==========================
+buffer              instances (words x bits)     word                             macros per instance
+=================== ============================ ================================ ==========================
+estimates           2 slots, 1,024 x 768         one subcarrier, all 32 pairs     16 ``fakeram7_256x256``
+``R``               4 antennas, 256 x 128        positions ``4w`` to ``4w + 3``   1 ``fakeram7_256x256``
+``Vbar``            8 users, 256 x 128           positions ``4w`` to ``4w + 3``   1 ``fakeram7_256x256``
+``Y``               1, 512 x 768                 positions ``2w``, ``2w + 1`` of  8 ``fakeram7_256x256``
+                                                 every user
+soft symbols (time) 8 users, 256 x 128           beats ``2w`` and ``2w + 1``      1 ``fakeram7_256x256``
+=================== ============================ ================================ ==========================
+
+Every instance is a ``pfd_ram_sp``, 60 macros in all. The framer writes one estimate word every
+32 beats and the pass reads one every 2 cycles, from different slots. The forward engine writes one
+``R`` or ``Vbar`` word every 2 output beats, one cycle after its second beat, and a pass reads all
+twelve every 4 positions (8 cycles) and uses the held read data in between. A write that meets a
+pass read waits one cycle, which the spacing of the reads allows. A pass position reads a word
+only when the word is complete or already written by the transform in progress, so the pass runs
+behind the writer and stalls when it catches up. ``Y`` is written every 4 cycles during the pass and
+read one word per cycle afterwards, by a user's slice of the word. The soft symbols of a user have
+their own instance, because the gather of one user and the bias of another run at once at one beat
+per cycle each. Reads that could meet a never-written word (an inactive antenna, a user without
+soft symbols) are not made, so every ``perr`` is genuine.
+
+Pass and time pass
+""""""""""""""""""
+
+A pass position is issued at most every 2 cycles and reaches ``sch_pass_*`` 2 cycles later from
+registers, with ``H`` forced to zero for inactive users and antennas, ``R`` for inactive antennas
+and ``Vbar`` for users without soft symbols. The first iterating user's ``Y`` goes into the inverse
+engine as the pass produces it. Its last beat is held until ``slv_q0_valid`` and ``ic_sh_valid``
+have come, its lane assignment is taken and its context was loaded 16 cycles earlier. The contexts
+of all iterating users are loaded in user order, one per cycle, once the gains and shifts are final.
+Every later user is assigned and then read from ``Y`` at one beat per cycle. A last beat waits until
+the engine has begun the output of the previous transform, so the engine has taken the previous
+``sch_inv_sh``, and at most two transforms are pending. Iterating users alternate between the
+lanes in user order, the first on lane 0 in every iteration.
+
+``sch_tz_*`` follows ``fft_inv_*`` by 2 cycles, with the previous soft symbols read from the user's
+buffer beside each beat, or zero for a user without soft symbols.
+
+Iterations
+""""""""""
+
+A decision leaves on ``sch_rel_*`` one cycle after ``dec_done_valid``. The user is released when its
+CRC passed and its ``q0`` is not zero, or when the iteration number reaches its cap. Once any user of
+the iteration goes on, every user decoded in the iteration is gathered after its ``map_var_valid``,
+the lowest such user first, one at a time. A gather starts the forward engine and ``pfd_ilv`` in the
+same cycle and takes over the user's new ``var`` and ``sv`` (from ``map_sv_peak`` by the rule of the
+forward transform). The next pass starts once every user of the iteration is decided and every
+gather has started, and it reads behind the last one. When no user goes on, the job waits until at
+least 3 cycles after the last decision and ``dec_bits_idle`` is high, and retires with OK, or CRC
+when any active user failed. A parity error seen while the job is processed makes its code PARITY, and
+its packets are still sent.
+
+=================================================== ================
+figure (8 users, 4 antennas)                        cycles
+=================================================== ================
+last input beat to the first pass position          about 2,100
+pass, first to last position                        2,046
+time pass of each user after the first              515
+=================================================== ================
 
 Buffers
 -------
