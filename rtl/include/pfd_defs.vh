@@ -64,7 +64,7 @@ localparam integer PFD_GAIN_FRAC = 22;
 localparam integer PFD_GAIN_ACC_W = 44;
 localparam integer PFD_FLOOR_W = 17;
 localparam integer PFD_FLOOR_MIN = 16;
-localparam integer PFD_SLV_LATENCY = 96;
+localparam integer PFD_SLV_LATENCY = 60;
 
 // combiner and metric formats
 localparam integer PFD_E_W = 17;

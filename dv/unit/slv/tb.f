@@ -1,0 +1,3 @@
+-f rtl/slv.f
+dv/unit/slv/pfd_slv_checker.sv
+dv/unit/slv/tb_slv.sv
