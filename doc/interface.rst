@@ -12,41 +12,41 @@ The block has one clock, ``clk`` (333 MHz), and one active-low asynchronous rese
 Ports
 -----
 
-========================== ===== ====== ===================================================
-port                       dir   width  use
-========================== ===== ====== ===================================================
-clk                        in    1      clock
-rst_n                      in    1      asynchronous reset, active low
-s_axi_awvalid/awready      in/out 1     AXI4-Lite write address handshake
-s_axi_awaddr               in    12     write byte address
-s_axi_awprot               in    3      ignored
-s_axi_wvalid/wready        in/out 1     write data handshake
-s_axi_wdata                in    32     write data
-s_axi_wstrb                in    4      byte strobes, see Registers
-s_axi_bvalid/bready        out/in 1     write response handshake
-s_axi_bresp                out   2      OKAY (0) or SLVERR (2)
-s_axi_arvalid/arready      in/out 1     read address handshake
-s_axi_araddr               in    12     read byte address
-s_axi_arprot               in    3      ignored
-s_axi_rvalid/rready        out/in 1     read data handshake
-s_axi_rdata                out   32     read data
-s_axi_rresp                out   2      OKAY or SLVERR
-s_axis_antN_tvalid/tready  in/out 1     antenna N sample stream (N = 0 .. 3)
-s_axis_antN_tdata          in    32     ``{Q[15:0], I[15:0]}``
-s_axis_antN_tuser          in    25     block start information, first beat only
-s_axis_antN_tlast          in    1      last beat of a block
-s_axis_est_tvalid/tready   in/out 1     channel estimate stream
-s_axis_est_tdata           in    24     ``{Q[11:0], I[11:0]}``, or the noise record
-s_axis_est_tuser           in    25     as on the antenna ports
-s_axis_est_tlast           in    1      last beat of a block
-m_axis_bits_tvalid/tready  out/in 1     decoded bit packets
-m_axis_bits_tdata          out   32     header or payload word
-m_axis_bits_tlast          out   1      last beat of a packet
-m_axis_status_tvalid/tready out/in 1    status records
-m_axis_status_tdata        out   32     record word
-m_axis_status_tlast        out   1      last word of a record
-irq                        out   1      level interrupt
-========================== ===== ====== ===================================================
+=========================== ====== ===== ====================================================
+port                        dir    width use
+=========================== ====== ===== ====================================================
+clk                         in     1     clock
+rst_n                       in     1     asynchronous reset, active low
+s_axi_awvalid/awready       in/out 1     AXI4-Lite write address handshake
+s_axi_awaddr                in     12    write byte address
+s_axi_awprot                in     3     ignored
+s_axi_wvalid/wready         in/out 1     write data handshake
+s_axi_wdata                 in     32    write data
+s_axi_wstrb                 in     4     byte strobes, see Registers
+s_axi_bvalid/bready         out/in 1     write response handshake
+s_axi_bresp                 out    2     OKAY (0) or SLVERR (2)
+s_axi_arvalid/arready       in/out 1     read address handshake
+s_axi_araddr                in     12    read byte address
+s_axi_arprot                in     3     ignored
+s_axi_rvalid/rready         out/in 1     read data handshake
+s_axi_rdata                 out    32    read data
+s_axi_rresp                 out    2     OKAY or SLVERR
+s_axis_antN_tvalid/tready   in/out 1     antenna N sample stream (N = 0 .. 3)
+s_axis_antN_tdata           in     32    ``{Q[15:0], I[15:0]}``
+s_axis_antN_tuser           in     25    block start information, first beat only
+s_axis_antN_tlast           in     1     last beat of a block
+s_axis_est_tvalid/tready    in/out 1     channel estimate stream
+s_axis_est_tdata            in     24    ``{Q[11:0], I[11:0]}``, or the noise record
+s_axis_est_tuser            in     25    as on the antenna ports
+s_axis_est_tlast            in     1     last beat of a block
+m_axis_bits_tvalid/tready   out/in 1     decoded bit packets
+m_axis_bits_tdata           out    32    header or payload word
+m_axis_bits_tlast           out    1     last beat of a packet
+m_axis_status_tvalid/tready out/in 1     status records
+m_axis_status_tdata         out    32    record word
+m_axis_status_tlast         out    1     last word of a record
+irq                         out    1     level interrupt
+=========================== ====== ===== ====================================================
 
 Input blocks
 ------------

@@ -257,27 +257,27 @@ pfd_slv
 Two solver lanes, each taking every other subcarrier, so the unit takes one subcarrier every 2
 cycles. The output follows its input by exactly ``PFD_SLV_LATENCY`` cycles.
 
-======================== ===== ============ =================================================
-signal                   dir   width        meaning
-======================== ===== ============ =================================================
-sch_pass_valid           in    1            subcarrier beat, at most one every 2 cycles
-sch_pass_pos             in    10           position ``p``
-sch_pass_first           in    1            first position of a pass (clears the gains)
-sch_pass_last            in    1            last position of a pass
-sch_pass_h               in    PFD_H_BUS_W  ``H[u][a]`` at bits ``24 (4u + a)``
-sch_pass_users           in    8            active users, stable during the pass
-sch_pass_ants            in    4            active antennas, stable during the pass
-sch_pass_n0              in    20           ``N0``, stable during the pass
+======================== ===== ================================================================ =================================================
+signal                   dir   width                                                            meaning
+======================== ===== ================================================================ =================================================
+sch_pass_valid           in    1                                                                subcarrier beat, at most one every 2 cycles
+sch_pass_pos             in    10                                                               position ``p``
+sch_pass_first           in    1                                                                first position of a pass (clears the gains)
+sch_pass_last            in    1                                                                last position of a pass
+sch_pass_h               in    PFD_H_BUS_W                                                      ``H[u][a]`` at bits ``24 (4u + a)``
+sch_pass_users           in    8                                                                active users, stable during the pass
+sch_pass_ants            in    4                                                                active antennas, stable during the pass
+sch_pass_n0              in    20                                                               ``N0``, stable during the pass
 sch_pass_var             in    PFD_VAR_BUS_W ``var[u]`` at bits ``16u``, stable during the pass
-ctl_pivot_floor          in    17           pivot floor
-slv_out_valid            out   1            solver output beat
-slv_out_pos              out   10           position
-slv_out_x                out   PFD_X_BUS_W  ``x[u][a]`` at bits ``56 (4u + a)``
-slv_out_r                out   6            normalization ``r``
-slv_out_clamps           out   3            pivots clamped on active antennas (0 to 4)
-slv_q0_valid             out   1            pulse, the gains of the pass are final
+ctl_pivot_floor          in    17                                                               pivot floor
+slv_out_valid            out   1                                                                solver output beat
+slv_out_pos              out   10                                                               position
+slv_out_x                out   PFD_X_BUS_W                                                      ``x[u][a]`` at bits ``56 (4u + a)``
+slv_out_r                out   6                                                                normalization ``r``
+slv_out_clamps           out   3                                                                pivots clamped on active antennas (0 to 4)
+slv_q0_valid             out   1                                                                pulse, the gains of the pass are final
 slv_q0                   out   PFD_Q0_BUS_W ``q0[u]`` at bits ``32u``
-======================== ===== ============ =================================================
+======================== ===== ================================================================ =================================================
 
 Beats alternate between the lanes, across pass boundaries too, and the first beat after reset goes
 to lane 0. A lane therefore sees a beat at most every 4 cycles, and every step of its pipeline runs
@@ -333,8 +333,8 @@ pfd_ic
 The expected spectrum, the residual and the combiner in the frequency pass, and the bias in the
 time pass. Of the pass beat the frequency side takes ``sch_pass_valid``, ``sch_pass_first``,
 ``sch_pass_last``, ``sch_pass_h``, ``sch_pass_users`` and ``sch_pass_ants`` (same cycle as
-``pfd_slv``), and of the solver output ``slv_out_valid``, ``slv_out_pos``, ``slv_out_x`` and
-``slv_out_r``, plus:
+``pfd_slv``), and of the solver output ``slv_out_valid``, ``slv_out_pos``, ``slv_out_x``,
+``slv_out_r``, ``slv_q0_valid`` and ``slv_q0``, plus:
 
 ======================== ===== ============== ===============================================
 signal                   dir   width          meaning
@@ -348,7 +348,7 @@ sch_pass_sv              in    32             ``sv[u]`` at bits ``4u``
 ic_y_valid               out   1              combiner output beat
 ic_y_pos                 out   10             position
 ic_y_data                out   PFD_Y_BUS_W    ``Y[u]`` at bits ``48u``, zero if inactive
-ic_sh_valid              out   1              pulse, the pass's peaks are final
+ic_sh_valid              out   1              pulse, the pass's peaks and gains are final
 ic_sh                    out   PFD_SH_BUS_W   inverse output shift ``sh[u]`` at bits ``5u``
 ic_perr                  out   1              pulse, parity error in the residual buffer
 sch_tz_valid             in    1              time-pass beat
@@ -381,14 +381,15 @@ halves that are summed in the next stage.
 ``sch_pass_first``, and ``ic_sh`` holds its value until the next ``ic_sh_valid``. ``sch_tz_last``
 passes through as ``ic_tz_last``.
 
-==================================================== ==========================
-path                                                 cycles
-==================================================== ==========================
-``sch_pass_valid`` to ``ic_y_valid``                 ``PFD_SLV_LATENCY`` + 6
-``slv_out_valid`` to ``ic_y_valid``                  6
-last ``ic_y_valid`` of a pass to ``ic_sh_valid``     3
-``sch_tz_valid`` to ``ic_tz_valid``                  4
-==================================================== ==========================
+=================================================================== ==========================
+path                                                                cycles
+=================================================================== ==========================
+``sch_pass_valid`` to ``ic_y_valid``                                ``PFD_SLV_LATENCY`` + 6
+``slv_out_valid`` to ``ic_y_valid``                                 6
+last ``ic_y_valid`` of a pass to ``ic_sh_valid``, at the earliest 3
+``slv_q0_valid`` to ``ic_sh_valid``, at the earliest                2
+``sch_tz_valid`` to ``ic_tz_valid``                                 4
+=================================================================== ==========================
 
 pfd_map
 ~~~~~~~
@@ -598,14 +599,15 @@ framers: while it is clear, blocks are taken and discarded and no job is bound o
 beat that carries the job's number binds the block when an estimate slot is free, and otherwise
 waits on the port with ``tready`` low. A start beat with a newer number ends the job with MISSING
 and waits one cycle more, in which it is looked at against the next job. During a capture a valid
-start beat ends the job with MALFORMED and stays on the port, and so does ``tlast`` before beat
-32,768. Beat 32,768 without ``tlast`` ends it with MALFORMED, and the rest of the block is
-discarded up to the next start beat.
+start beat ends the job with MALFORMED and stays on the port for the next job. ``tlast`` before
+beat 32,768 also ends the job with MALFORMED, and so does beat 32,768 without ``tlast``, after which
+the rest of the block is discarded up to the next start beat.
 
 The start beat carries ``N0`` and ``eh``, which are kept per slot in registers. The 32 estimates of
 subcarrier ``k`` are gathered in a shift register and written as one 768-bit word at address
 ``bitrev10(k)`` with the last of them, ``H[u][a]`` at bits ``24 (4u + a)`` as on ``sch_pass_h``.
-The port accepts no beat in reset and in the first cycle after the synchronized reset is released.
+The port passes through a ``pfd_skid`` buffer, so ``tready`` comes from a register and the framer
+looks at a start beat before it takes it.
 
 Jobs and retirement
 """""""""""""""""""

@@ -231,7 +231,9 @@ The gain of Equation A-58 is accumulated from the forward values, which keeps it
 ``t[s] = sum_i rshr(|w1[i]|^2 * y[i], e[i] + r - 4)``
 
 per subcarrier (22 fractional bits), where ``|w1|^2`` is the exact sum of squares. Over the pass,
-``acc[s] = sum_k t[s]`` exactly and ``q0[s] = min(rshr(acc[s], 10), 2^32 - 1)``, unsigned Q10.22.
+``acc[s] = sum_k t[s]``, held in 44 bits that saturate at ``2^44 - 1``, and
+``q0[s] = min(rshr(acc[s], 10), 2^32 - 1)``, unsigned Q10.22. The accumulator's saturation never
+changes ``q0``, which saturates first.
 The gain stays below 1 in the first iteration, but it approaches ``1 / var`` in later ones, which
 can exceed 100 for a user whose soft symbols are nearly certain.
 
