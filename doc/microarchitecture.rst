@@ -714,3 +714,88 @@ hard decisions        pfd_dec  2 per lane, 1,024 x 3 bits         lane, m_axis_b
 ``R`` and ``Vbar`` are read by the pass behind the forward engine, which writes two samples per
 cycle, and the time-domain soft symbols are read by the bias of one user while the gather writes
 another's, so these port maps give the reader and the writer their full rates.
+
+pfd_ilv buffers
+---------------
+
+Every array of ``pfd_ilv`` is a one-port ``pfd_ram_sp`` with one parity bit per byte. A reader that
+needs several random entries in one cycle gets them from copies or from parts that split the
+positions, and no instance is written and read by two clients in the same cycle.
+
+====================== ========= ============ ====================================== ========================
+array                  instances words x bits word holds                             macros per instance
+====================== ========= ============ ====================================== ========================
+forward table ``T``    16 x 4    512 x 11     one entry                              2 ``fakeram_512x8``
+inverse table          16 x 2    1,024 x 11   one entry                              4 ``fakeram_512x8``
+metric buffer copy     2 x 2 x 2 512 x 32     symbols ``j`` and ``j + 512``          2 ``fakeram_256x64``
+soft-value buffer copy 2 x 2 x 4 1,024 x 32   code positions ``2t`` and ``2t + 1``   1 ``fakeram7_2048x39``
+====================== ========= ============ ====================================== ========================
+
+The unit holds 1,376,256 data bits (1,589,248 with parity) in 288 macros. The permutation check
+uses a 2,048-bit register, and each lane has an 8-entry output queue in flops.
+
+Permutation banks
+~~~~~~~~~~~~~~~~~
+
+A bank keeps ``T`` (channel position to code position) in four parts and the inverse (code
+position to channel position) in two, one entry per word, so that a load, a build or a rebuild
+writes any single entry without a read-modify-write.
+
+========= ================================ ============================
+table     part of position ``m``           word of position ``m``
+========= ================================ ============================
+``T``     bits 10 and 0 (bit tables),      bits 9:1 (bit tables),
+          bits 9 and 0 (symbol tables)     bits 8:1 (symbol tables)
+inverse   bit 0                            bits 10:1
+========= ================================ ============================
+
+A QPSK step ``t`` reads both inverse parts at word ``t`` for code positions ``2t`` and ``2t + 1``.
+A gather beat ``j`` reads the four ``T`` parts at word ``j`` for channel positions ``2j``,
+``2j + 1``, ``2j + 1024`` and ``2j + 1025``, or at word ``j / 2`` for symbols ``j`` and
+``j + 512``. A descriptor names distinct banks, so the two lanes and the gather always read
+different banks, and only the builder touches a bank while it builds.
+
+The builder takes one entry per cycle. It reads the source direction and, two cycles later, writes
+the destination entry and marks the position in the 2,048-bit check register, so a commit of a bit
+table keeps ``ilv_perm_busy`` high for 2,052 cycles and one of a symbol table for 1,028. The check
+fails on a position hit twice, a position outside the table, a parity error, or a load count other
+than the table length since ``PERM_CTRL``. Writes past the table length are dropped, and a commit
+with the wrong count fails at once without a build.
+
+A read with a parity error pulses ``ilv_perr``. In a valid bank it marks the direction that was
+read as damaged. A bank with one damaged direction is rebuilt from the other by the same builder,
+lowest bank first, as soon as no lane or gather is reading it, and a commit waits for the builder
+to be free. A lane or gather that needs the bank waits until the rebuild ends, and
+``ilv_perm_busy`` is high meanwhile. Damage to both directions clears the bank's valid flag. A
+``PERM_CTRL`` to a bank under rebuild stops the rebuild.
+
+Metric buffers and lanes
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each lane has two metric buffers, each kept as two copies. A ``map_llr`` beat is written to both
+copies of the buffer assigned to its user, one word per cycle. While the lane reads a buffer, copy
+0 returns the metrics of channel position ``T^-1[2t]`` and copy 1 those of ``T^-1[2t + 1]``, so a
+step costs one read of each copy. A 16-QAM step reads the inverse entry of code symbol ``t`` and
+returns the 16 bits of that channel symbol from copy 0.
+
+An assignment is taken in a cycle in which ``sch_assign_valid`` and ``ilv_assign_ready`` are both
+high. The lane's buffers are filled and read in assignment order, and every assigned user must
+receive its 512 beats up to ``map_llr_last``, because only the lane's read frees a buffer. A lane
+starts a full buffer when it is idle and the bank is not held, and issues a step whenever its output
+queue has room for every step in flight. The first step reaches ``ilv_dec_*`` 6 cycles after the
+user's last metric beat, and 1,024 steps take 1,030 cycles when ``ilv_dec_ready`` stays high.
+
+Soft-value buffers and gather
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each lane has two soft-value buffers, each kept as four copies. A ``map_sv`` beat of step ``t`` is
+written to word ``t`` of all four copies of the buffer being filled. The ``n``-th user started on a
+lane fills buffer ``n mod 2``, and the lane changes buffers after exactly 1,024 beats, so every
+user started on a lane must deliver all of its soft values. A gather beat reads one copy for each
+of its four code positions (two for a symbol table) and forms ``vbar`` from the half words. The
+first beat leaves 6 cycles after ``sch_gather_start`` and the others follow one per cycle. One
+further start waits while a gather runs or while its bank is held.
+
+A user's soft values are overwritten by the user started two places later on the same lane. The
+lane does not start that user while a running or waiting gather still reads the buffer, so the
+gather of a user must start before the lane starts the user two places after it.
