@@ -12,7 +12,7 @@ include syn/libs.mk
 # test fragments append to TESTS (and COVERAGE_TESTS) and define test-NAME
 TESTS :=
 COVERAGE_TESTS :=
-include $(wildcard dv/unit/*/test.mk dv/top/test.mk)
+include $(wildcard dv/model/test.mk dv/unit/*/test.mk dv/top/test.mk dv/ber/ber.mk)
 
 .PHONY: help lint test elab synth formal coverage mutants clean
 

@@ -361,10 +361,12 @@ def test_whole_job():
     passed = all(r["crc_ok"] for r in result["released"].values())
     check("bit-true job at 7 dB decodes every user", passed and errors == 0 and len(result["released"]) == 4,
           f"{errors} payload errors")
-    gathered = bt.detect_job(block["samples"], block["h"], block["n0"], block["eh"], 0x0F, 0xF, [0] * bt.NU, caps,
-                             block["tables"], 64, gather_released=True)
-    same = all(np.array_equal(gathered["released"][u]["hard"], result["released"][u]["hard"]) for u in result["released"])
-    check("feedback of released users keeps the decisions at 7 dB", same and len(gathered["released"]) == 4)
+    ungathered = bt.detect_job(block["samples"], block["h"], block["n0"], block["eh"], 0x0F, 0xF, [0] * bt.NU,
+                               caps, block["tables"], 64, gather_released=False)
+    same = all(np.array_equal(ungathered["released"][u]["hard"], result["released"][u]["hard"])
+               for u in result["released"])
+    check("decisions at 7 dB agree with and without feedback of released users",
+          same and len(ungathered["released"]) == 4)
     received, h, n0 = float_inputs(block)
     floating = fl.detect_job(received, h, n0, 0x0F, 0xF, caps, block["tables"])
     check("floating-point job at 7 dB decodes every user",
