@@ -1,0 +1,403 @@
+module pfd_sch_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       s_axis_est_tvalid,
+    input logic       s_axis_est_tready,
+    input logic       ctl_job_valid,
+    input logic       sch_job_take,
+    input logic       sch_retire_valid,
+    input logic       sch_fwd_start,
+    input logic       sch_fwd_src,
+    input logic       fft_fwd_idle,
+    input logic       sch_gather_start,
+    input logic       ilv_gather_valid,
+    input logic [8:0] ilv_gather_addr,
+    input logic       ilv_gather_last,
+    input logic       sch_assign_valid,
+    input logic       ilv_assign_ready,
+    input logic       sch_pass_valid,
+    input logic [9:0] sch_pass_pos,
+    input logic       sch_pass_first,
+    input logic       sch_pass_last,
+    input logic       sch_inv_valid,
+    input logic       sch_inv_last,
+    input logic [4:0] sch_inv_sh,
+    input logic       fft_inv_valid,
+    input logic [8:0] fft_inv_addr,
+    input logic       fft_inv_last,
+    input logic       sch_tz_valid,
+    input logic       sch_tz_last,
+    input logic [1:0] dec_done_valid,
+    input logic [1:0] sch_rel_valid,
+    input logic       sch_ctx_valid,
+    input logic       sch_slot_release,
+    input logic       sch_bind_valid
+);
+
+  int unsigned takes;
+  int unsigned retires;
+  int unsigned inv_beats;
+  int unsigned outputs_pending;
+  int unsigned waiting_first;
+  int unsigned gathers;
+  int unsigned soft_starts;
+  int unsigned gathers_done;
+  logic [9:0] next_pos;
+  logic pass_open;
+
+  // counts and expected pass position
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      takes <= 0;
+      retires <= 0;
+      inv_beats <= 0;
+      outputs_pending <= 0;
+      waiting_first <= 0;
+      gathers <= 0;
+      soft_starts <= 0;
+      gathers_done <= 0;
+      next_pos <= '0;
+      pass_open <= 1'b0;
+    end else begin
+      takes <= takes + sch_job_take;
+      gathers <= gathers + sch_gather_start;
+      soft_starts <= soft_starts + (sch_fwd_start && sch_fwd_src);
+      gathers_done <= gathers_done + (ilv_gather_valid && ilv_gather_last);
+      retires <= retires + sch_retire_valid;
+      if (sch_inv_valid) begin
+        inv_beats <= sch_inv_last ? 0 : inv_beats + 1;
+      end
+      outputs_pending <= outputs_pending + (sch_inv_valid && sch_inv_last) - (fft_inv_valid && fft_inv_last);
+      waiting_first <= waiting_first + (sch_inv_valid && sch_inv_last) - (fft_inv_valid && fft_inv_addr == 9'd0);
+      if (sch_pass_valid) begin
+        next_pos  <= sch_pass_pos + 1'b1;
+        pass_open <= !sch_pass_last;
+      end
+    end
+  end
+
+  // reset
+  ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axis_est_tready)
+  else $error("%m: estimates port ready in reset");
+
+  known_controls :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        s_axis_est_tready,
+        sch_job_take,
+        sch_retire_valid,
+        sch_fwd_start,
+        sch_gather_start,
+        sch_assign_valid,
+        sch_pass_valid,
+        sch_inv_valid,
+        sch_tz_valid,
+        sch_rel_valid,
+        sch_ctx_valid,
+        sch_slot_release,
+        sch_bind_valid
+      }
+  ))
+  else $error("%m: unknown control output");
+
+  // handshakes with the neighbours
+  take_only_presented :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_job_take |-> ctl_job_valid)
+  else $error("%m: job taken while none is presented");
+
+  retire_only_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_retire_valid |-> retires < takes)
+  else $error("%m: more retirements than taken jobs");
+
+  start_only_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_fwd_start |-> fft_fwd_idle)
+  else $error("%m: forward start while the engine is busy");
+
+  // pfd_ilv holds one gather besides the running one
+  gathers_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_gather_start |-> gathers - gathers_done < 2)
+  else $error("%m: a third gather handed to pfd_ilv");
+
+  soft_start_for_gather :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_fwd_start && sch_fwd_src |-> soft_starts < gathers)
+  else $error("%m: soft-symbol transform without a gather");
+
+  soft_start_before_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ilv_gather_valid && ilv_gather_addr == 9'd0 |-> soft_starts > gathers_done)
+  else $error("%m: gather beats before the forward engine was started");
+
+  assign_only_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_assign_valid |-> ilv_assign_ready)
+  else $error("%m: assignment while the lane has no free buffer");
+
+  decision_follows_decode :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_rel_valid == $past(dec_done_valid))
+  else $error("%m: release decision not one cycle after the decode");
+
+  // pass beats
+  pass_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_pass_valid |=> !sch_pass_valid)
+  else $error("%m: pass beats closer than 2 cycles");
+
+  pass_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_pass_valid |-> (pass_open ? sch_pass_pos == next_pos : sch_pass_pos == 10'd0))
+  else $error("%m: pass position %0d out of order", sch_pass_pos);
+
+  pass_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_pass_valid |-> sch_pass_first == (sch_pass_pos == 10'd0) && sch_pass_last == (sch_pass_pos == 10'd1023))
+  else $error("%m: pass first or last flag wrong at %0d", sch_pass_pos);
+
+  // inverse input and time pass
+  inverse_last_at_511 :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_inv_valid |-> sch_inv_last == (inv_beats == 511))
+  else $error("%m: inverse last flag at beat %0d", inv_beats);
+
+  // the engine samples the shift before the first output beat of the transform
+  inverse_two_outputs_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) outputs_pending <= 2)
+  else $error("%m: more than two inverse transforms pending");
+
+  inverse_last_after_first_output :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_inv_valid && sch_inv_last |-> waiting_first == 0)
+  else $error("%m: a last inverse beat before the previous transform's first output");
+
+  inverse_shift_held :
+  assert property (@(posedge clk) disable iff (!rst_n) waiting_first != 0 |=> $stable(sch_inv_sh))
+  else $error("%m: inverse shift changed before the engine took it");
+
+  tz_last_with_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_tz_last |-> sch_tz_valid)
+  else $error("%m: time-pass last without a beat");
+
+endmodule
+
+module pfd_sch_buf_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       fft_fwd_valid,
+    input logic [8:0] fft_fwd_addr,
+    input logic       pend_valid_q,
+    input logic       write_now,
+    input logic       fwd_push,
+    input logic       fwd_queue_ready,
+    input logic       fwd_queue_valid,
+    input logic       y_write,
+    input logic       read_issue,
+    input logic       gather_write,
+    input logic       tz_read,
+    input logic [2:0] gather_user,
+    input logic [2:0] out_user,
+    input logic       inv_hold_release,
+    input logic       hold_q,
+    input logic       inv_read_start,
+    input logic       read_busy_q,
+    input logic       pass_start,
+    input logic       pass_busy_q
+);
+
+  pending_not_lost :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fft_fwd_valid && fft_fwd_addr[0] |-> !pend_valid_q || write_now)
+  else $error("%m: forward word overwritten before it was written");
+
+  queue_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fwd_push |-> fwd_queue_ready)
+  else $error("%m: forward destination queue full");
+
+  output_has_destination :
+  assert property (@(posedge clk) disable iff (!rst_n) fft_fwd_valid |-> fwd_queue_valid)
+  else $error("%m: forward output without a started transform");
+
+  y_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !(y_write && read_issue))
+  else $error("%m: Y written and read in one cycle");
+
+  soft_users_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(gather_write && tz_read && gather_user == out_user))
+  else $error("%m: gather and bias on the same user's soft symbols");
+
+  release_only_held :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_hold_release |-> hold_q)
+  else $error("%m: release of a last beat that is not held");
+
+  read_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_read_start |-> !read_busy_q)
+  else $error("%m: Y read started while one is running");
+
+  pass_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_start |-> !pass_busy_q)
+  else $error("%m: pass started while one is running");
+
+endmodule
+
+module pfd_sch_jobs_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       est_take,
+    input logic       est_take_slot,
+    input logic [1:0] eslot_free_q,
+    input logic       est_done,
+    input logic       est_job_valid,
+    input logic       fft_rx_done,
+    input logic       fft_rx_slot,
+    input logic [2:0] fft_ptr_q,
+    input logic [2:0] tail_q,
+    input logic [3:0] sslot_q,
+    input logic [2:0] rx_pending,
+    input logic       bind_job,
+    input logic       take_slot,
+    input logic       head_slot_release,
+    input logic       ring_empty
+);
+
+  est_slot_owned_once :
+  assert property (@(posedge clk) disable iff (!rst_n) est_take |-> eslot_free_q[est_take_slot])
+  else $error("%m: estimate slot taken twice");
+
+  est_result_for_a_job :
+  assert property (@(posedge clk) disable iff (!rst_n) est_done |-> est_job_valid)
+  else $error("%m: estimates result without a job");
+
+  rx_for_announced_job :
+  assert property (@(posedge clk) disable iff (!rst_n) fft_rx_done |-> fft_ptr_q != tail_q)
+  else $error("%m: reception result without an announced job");
+
+  rx_slot_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) fft_rx_done |-> fft_rx_slot == sslot_q[fft_ptr_q[1:0]])
+  else $error("%m: reception result for another slot");
+
+  two_jobs_announced :
+  assert property (@(posedge clk) disable iff (!rst_n) bind_job |-> rx_pending < 2)
+  else $error("%m: a third job announced to the sample framers");
+
+  release_owned_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) head_slot_release |-> !ring_empty)
+  else $error("%m: sample slot released without a job");
+
+endmodule
+
+module pfd_sch_estfrm_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic s_axis_est_tvalid,
+    input logic s_axis_est_tready,
+    input logic write,
+    input logic slot_q,
+    input logic rd_en,
+    input logic rd_slot
+);
+
+  // a stalled beat stays until it is taken
+  logic stalled_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stalled_q <= 1'b0;
+    end else begin
+      stalled_q <= s_axis_est_tvalid && !s_axis_est_tready;
+    end
+  end
+
+  source_holds :
+  assume property (@(posedge clk) disable iff (!rst_n) stalled_q |-> s_axis_est_tvalid);
+
+  slot_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !(write && rd_en && (slot_q == rd_slot)))
+  else $error("%m: estimate slot written and read in one cycle");
+
+endmodule
+
+bind pfd_sch pfd_sch_checker u_sch_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_axis_est_tvalid(s_axis_est_tvalid),
+    .s_axis_est_tready(s_axis_est_tready),
+    .ctl_job_valid    (ctl_job_valid),
+    .sch_job_take     (sch_job_take),
+    .sch_retire_valid (sch_retire_valid),
+    .sch_fwd_start    (sch_fwd_start),
+    .sch_fwd_src      (sch_fwd_src),
+    .fft_fwd_idle     (fft_fwd_idle),
+    .sch_gather_start (sch_gather_start),
+    .ilv_gather_valid (ilv_gather_valid),
+    .ilv_gather_addr  (ilv_gather_addr),
+    .ilv_gather_last  (ilv_gather_last),
+    .sch_assign_valid (sch_assign_valid),
+    .ilv_assign_ready (ilv_assign_ready),
+    .sch_pass_valid   (sch_pass_valid),
+    .sch_pass_pos     (sch_pass_pos),
+    .sch_pass_first   (sch_pass_first),
+    .sch_pass_last    (sch_pass_last),
+    .sch_inv_valid    (sch_inv_valid),
+    .sch_inv_last     (sch_inv_last),
+    .sch_inv_sh       (sch_inv_sh),
+    .fft_inv_valid    (fft_inv_valid),
+    .fft_inv_addr     (fft_inv_addr),
+    .fft_inv_last     (fft_inv_last),
+    .sch_tz_valid     (sch_tz_valid),
+    .sch_tz_last      (sch_tz_last),
+    .dec_done_valid   (dec_done_valid),
+    .sch_rel_valid    (sch_rel_valid),
+    .sch_ctx_valid    (sch_ctx_valid),
+    .sch_slot_release (sch_slot_release),
+    .sch_bind_valid   (sch_bind_valid)
+);
+
+bind pfd_sch_buf pfd_sch_buf_checker u_buf_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .fft_fwd_valid   (fft_fwd_valid),
+    .fft_fwd_addr    (fft_fwd_addr),
+    .pend_valid_q    (pend_valid_q),
+    .write_now       (write_now),
+    .fwd_push        (fwd_push),
+    .fwd_queue_ready (fwd_queue_ready),
+    .fwd_queue_valid (fwd_queue_valid),
+    .y_write         (y_write),
+    .read_issue      (read_issue),
+    .gather_write    (gather_write),
+    .tz_read         (tz_read),
+    .gather_user     (gather_user),
+    .out_user        (out_user),
+    .inv_hold_release(inv_hold_release),
+    .hold_q          (hold_q),
+    .inv_read_start  (inv_read_start),
+    .read_busy_q     (read_busy_q),
+    .pass_start      (pass_start),
+    .pass_busy_q     (pass_busy_q)
+);
+
+bind pfd_sch_jobs pfd_sch_jobs_checker u_jobs_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .est_take         (est_take),
+    .est_take_slot    (est_take_slot),
+    .eslot_free_q     (eslot_free_q),
+    .est_done         (est_done),
+    .est_job_valid    (est_job_valid),
+    .fft_rx_done      (fft_rx_done),
+    .fft_rx_slot      (fft_rx_slot),
+    .fft_ptr_q        (fft_ptr_q),
+    .tail_q           (tail_q),
+    .sslot_q          (sslot_q),
+    .rx_pending       (rx_pending),
+    .bind_job         (bind_job),
+    .take_slot        (take_slot),
+    .head_slot_release(head_slot_release),
+    .ring_empty       (ring_empty)
+);
+
+bind pfd_sch_estfrm pfd_sch_estfrm_checker u_estfrm_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_axis_est_tvalid(s_axis_est_tvalid),
+    .s_axis_est_tready(s_axis_est_tready),
+    .write            (write),
+    .slot_q           (slot_q),
+    .rd_en            (rd_en),
+    .rd_slot          (rd_slot)
+);

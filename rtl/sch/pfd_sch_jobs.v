@@ -1,0 +1,352 @@
+module pfd_sch_jobs (
+    clk,
+    rst_n,
+    ctl_job_valid,
+    ctl_job_desc,
+    sch_job_take,
+    sch_bind_valid,
+    sch_bind_slot,
+    sch_bind_block,
+    sch_bind_mask,
+    sch_bind_prefix,
+    est_job_valid,
+    est_job_block,
+    est_slot_free,
+    est_take,
+    est_take_slot,
+    est_done,
+    est_code,
+    fft_rx_done,
+    fft_rx_slot,
+    fft_rx_code,
+    fft_rx_shift,
+    head_valid,
+    head_ready,
+    head_code,
+    head_desc,
+    head_sslot,
+    head_eslot,
+    head_shift,
+    head_slot_release,
+    head_finish,
+    finish_code,
+    finish_crc,
+    finish_iters,
+    finish_pivots,
+    head_retired,
+    sch_retire_valid,
+    sch_retire_code,
+    sch_retire_crc,
+    sch_retire_iters,
+    sch_retire_pivots,
+    sch_retire_cycles,
+    sch_slot_release,
+    sch_slot_release_slot,
+    busy_rx
+);
+
+  `include "pfd_defs.vh"
+
+  localparam integer CODE_W = 4;
+  localparam integer SHIFT_W = 4;
+  localparam integer CYCLES_W = 32;
+  localparam integer PIVOTS_W = 16;
+  localparam integer ITERS_W = PFD_NU * 4;
+  localparam integer ENTRIES = 4;
+  localparam integer ENTRY_W = 2;
+  localparam integer ORDER_DEPTH = PFD_QUEUE_DEPTH;
+  localparam integer ORDER_W = 4;
+
+  // the reports follow the last port beat by 5 cycles (fft_rx_done) and 1 cycle (estimates), and
+  // the retirement pulse follows the count by one more
+  localparam [CYCLES_W-1:0] FFT_DONE_CYCLES = 7;
+  localparam [CYCLES_W-1:0] EST_DONE_CYCLES = 3;
+
+  localparam [CODE_W-1:0] CODE_OK = PFD_ST_OK[CODE_W-1:0];
+  localparam [CODE_W-1:0] CODE_INVALID = PFD_ST_INVALID[CODE_W-1:0];
+  localparam [CODE_W-1:0] CODE_MALFORMED = PFD_ST_MALFORMED[CODE_W-1:0];
+  localparam [CODE_W-1:0] CODE_MISSING = PFD_ST_MISSING[CODE_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire ctl_job_valid;
+  input wire [PFD_DESC_W-1:0] ctl_job_desc;
+  output wire sch_job_take;
+  output reg sch_bind_valid;
+  output reg sch_bind_slot;
+  output reg [PFD_BLOCK_W-1:0] sch_bind_block;
+  output reg [PFD_NA-1:0] sch_bind_mask;
+  output reg [7:0] sch_bind_prefix;
+  output wire est_job_valid;
+  output wire [PFD_BLOCK_W-1:0] est_job_block;
+  output wire [1:0] est_slot_free;
+  input wire est_take;
+  input wire est_take_slot;
+  input wire est_done;
+  input wire [CODE_W-1:0] est_code;
+  input wire fft_rx_done;
+  input wire fft_rx_slot;
+  input wire [CODE_W-1:0] fft_rx_code;
+  input wire [SHIFT_W-1:0] fft_rx_shift;
+  output wire head_valid;
+  output wire head_ready;
+  output wire [CODE_W-1:0] head_code;
+  output wire [PFD_DESC_W-1:0] head_desc;
+  output wire head_sslot;
+  output wire head_eslot;
+  output wire [SHIFT_W-1:0] head_shift;
+  input wire head_slot_release;
+  input wire head_finish;
+  input wire [CODE_W-1:0] finish_code;
+  input wire [PFD_NU-1:0] finish_crc;
+  input wire [ITERS_W-1:0] finish_iters;
+  input wire [PIVOTS_W-1:0] finish_pivots;
+  output reg head_retired;
+  output reg sch_retire_valid;
+  output reg [CODE_W-1:0] sch_retire_code;
+  output reg [PFD_NU-1:0] sch_retire_crc;
+  output reg [ITERS_W-1:0] sch_retire_iters;
+  output reg [PIVOTS_W-1:0] sch_retire_pivots;
+  output reg [CYCLES_W-1:0] sch_retire_cycles;
+  output reg sch_slot_release;
+  output reg sch_slot_release_slot;
+  output wire busy_rx;
+
+  // taken jobs in push order, one flag per job, set for an INVALID one
+  reg [ORDER_DEPTH-1:0] order_invalid_q;
+  reg [ORDER_W:0] order_head_q;
+  reg [ORDER_W:0] order_tail_q;
+
+  // bound jobs, oldest at the head
+  reg [PFD_DESC_W-1:0] desc_q[0:ENTRIES-1];
+  reg [ENTRIES-1:0] sslot_q;
+  reg [ENTRIES-1:0] eslot_q;
+  reg [ENTRIES-1:0] eslot_valid_q;
+  reg [ENTRIES-1:0] est_done_q;
+  reg [ENTRIES-1:0] fft_done_q;
+  reg [CODE_W-1:0] est_code_q[0:ENTRIES-1];
+  reg [CODE_W-1:0] fft_code_q[0:ENTRIES-1];
+  reg [SHIFT_W-1:0] shift_q[0:ENTRIES-1];
+  reg [CYCLES_W-1:0] cycles_q[0:ENTRIES-1];
+  reg [ENTRY_W:0] head_q;
+  reg [ENTRY_W:0] tail_q;
+  reg [ENTRY_W:0] est_ptr_q;
+  reg [ENTRY_W:0] fft_ptr_q;
+
+  // slot ownership
+  reg next_sslot_q;
+  reg [1:0] eslot_free_q;
+
+  // finished head job
+  reg finished_q;
+  reg [CODE_W-1:0] finished_code_q;
+  reg [PFD_NU-1:0] finished_crc_q;
+  reg [ITERS_W-1:0] finished_iters_q;
+  reg [PIVOTS_W-1:0] finished_pivots_q;
+
+  wire [ENTRY_W-1:0] head_index = head_q[ENTRY_W-1:0];
+  wire [ENTRY_W-1:0] tail_index = tail_q[ENTRY_W-1:0];
+  wire [ENTRY_W-1:0] est_index = est_ptr_q[ENTRY_W-1:0];
+  wire [ENTRY_W-1:0] fft_index = fft_ptr_q[ENTRY_W-1:0];
+  wire ring_empty = (head_q == tail_q);
+  wire ring_full = (head_q == {!tail_q[ENTRY_W], tail_q[ENTRY_W-1:0]});
+  wire order_empty = (order_head_q == order_tail_q);
+  wire order_full = (order_head_q == {!order_tail_q[ORDER_W], order_tail_q[ORDER_W-1:0]});
+
+  // intake
+  wire job_invalid = ctl_job_desc[PFD_D_INVALID];
+  // the sample framers keep two announced jobs, and a job whose slot is still held waits there
+  wire [ENTRY_W:0] rx_pending = tail_q - fft_ptr_q;
+  wire take_slot = next_sslot_q;
+  wire take = ctl_job_valid && !order_full && (job_invalid || (!ring_full && (rx_pending < 3'd2)));
+  wire bind_job = take && !job_invalid;
+
+  // retirement
+  wire order_head_invalid = order_invalid_q[order_head_q[ORDER_W-1:0]];
+  wire retire_invalid = !order_empty && order_head_invalid;
+  wire retire_bound = !order_empty && !order_head_invalid && finished_q;
+  wire retire = retire_invalid || retire_bound;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_invalid_q <= {ORDER_DEPTH{1'b0}};
+      order_head_q    <= {(ORDER_W + 1) {1'b0}};
+      order_tail_q    <= {(ORDER_W + 1) {1'b0}};
+    end else begin
+      if (take) begin
+        order_invalid_q[order_tail_q[ORDER_W-1:0]] <= job_invalid;
+        order_tail_q <= order_tail_q + 1'b1;
+      end
+      if (retire) begin
+        order_head_q <= order_head_q + 1'b1;
+      end
+    end
+  end
+
+  // bound job state
+  integer entry;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sslot_q       <= {ENTRIES{1'b0}};
+      eslot_q       <= {ENTRIES{1'b0}};
+      eslot_valid_q <= {ENTRIES{1'b0}};
+      est_done_q    <= {ENTRIES{1'b0}};
+      fft_done_q    <= {ENTRIES{1'b0}};
+      head_q        <= {(ENTRY_W + 1) {1'b0}};
+      tail_q        <= {(ENTRY_W + 1) {1'b0}};
+      est_ptr_q     <= {(ENTRY_W + 1) {1'b0}};
+      fft_ptr_q     <= {(ENTRY_W + 1) {1'b0}};
+      next_sslot_q  <= 1'b0;
+      eslot_free_q  <= 2'b11;
+      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+        est_code_q[entry] <= CODE_OK;
+        fft_code_q[entry] <= CODE_OK;
+        shift_q[entry]    <= {SHIFT_W{1'b0}};
+        cycles_q[entry]   <= {CYCLES_W{1'b0}};
+      end
+    end else begin
+      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+        if (cycles_q[entry] != {CYCLES_W{1'b1}}) begin
+          cycles_q[entry] <= cycles_q[entry] + 1'b1;
+        end
+      end
+
+      if (bind_job) begin
+        sslot_q[tail_index]       <= take_slot;
+        eslot_valid_q[tail_index] <= 1'b0;
+        est_done_q[tail_index]    <= 1'b0;
+        fft_done_q[tail_index]    <= 1'b0;
+        next_sslot_q              <= !next_sslot_q;
+        tail_q                    <= tail_q + 1'b1;
+      end
+
+      if (est_take) begin
+        eslot_q[est_index]          <= est_take_slot;
+        eslot_valid_q[est_index]    <= 1'b1;
+        eslot_free_q[est_take_slot] <= 1'b0;
+      end
+      if (est_done) begin
+        est_done_q[est_index] <= 1'b1;
+        est_code_q[est_index] <= est_code;
+        cycles_q[est_index]   <= EST_DONE_CYCLES;
+        est_ptr_q             <= est_ptr_q + 1'b1;
+      end
+
+      if (fft_rx_done) begin
+        fft_done_q[fft_index] <= 1'b1;
+        fft_code_q[fft_index] <= fft_rx_code;
+        shift_q[fft_index]    <= fft_rx_shift;
+        cycles_q[fft_index]   <= FFT_DONE_CYCLES;
+        fft_ptr_q             <= fft_ptr_q + 1'b1;
+      end
+
+      if (retire_bound) begin
+        if (eslot_valid_q[head_index]) begin
+          eslot_free_q[eslot_q[head_index]] <= 1'b1;
+        end
+        eslot_valid_q[head_index] <= 1'b0;
+        head_q <= head_q + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (bind_job) begin
+      desc_q[tail_index] <= ctl_job_desc;
+    end
+  end
+
+  // result of the head job
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      finished_q        <= 1'b0;
+      finished_code_q   <= CODE_OK;
+      finished_crc_q    <= {PFD_NU{1'b0}};
+      finished_iters_q  <= {ITERS_W{1'b0}};
+      finished_pivots_q <= {PIVOTS_W{1'b0}};
+    end else begin
+      if (head_finish) begin
+        finished_q        <= 1'b1;
+        finished_code_q   <= finish_code;
+        finished_crc_q    <= finish_crc;
+        finished_iters_q  <= finish_iters;
+        finished_pivots_q <= finish_pivots;
+      end else if (retire_bound) begin
+        finished_q <= 1'b0;
+      end
+    end
+  end
+
+  // announcement, retirement and slot release
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_bind_valid        <= 1'b0;
+      sch_bind_slot         <= 1'b0;
+      sch_bind_block        <= {PFD_BLOCK_W{1'b0}};
+      sch_bind_mask         <= {PFD_NA{1'b0}};
+      sch_bind_prefix       <= 8'd0;
+      head_retired          <= 1'b0;
+      sch_retire_valid      <= 1'b0;
+      sch_retire_code       <= CODE_OK;
+      sch_retire_crc        <= {PFD_NU{1'b0}};
+      sch_retire_iters      <= {ITERS_W{1'b0}};
+      sch_retire_pivots     <= {PIVOTS_W{1'b0}};
+      sch_retire_cycles     <= {CYCLES_W{1'b0}};
+      sch_slot_release      <= 1'b0;
+      sch_slot_release_slot <= 1'b0;
+    end else begin
+      sch_bind_valid <= bind_job;
+      if (bind_job) begin
+        sch_bind_slot   <= take_slot;
+        sch_bind_block  <= ctl_job_desc[PFD_D_BLOCK+:PFD_BLOCK_W];
+        sch_bind_mask   <= ctl_job_desc[PFD_D_ANTS+:PFD_NA];
+        sch_bind_prefix <= ctl_job_desc[PFD_D_PREFIX+:8];
+      end
+
+      head_retired     <= retire_bound;
+      sch_retire_valid <= retire;
+      if (retire_invalid) begin
+        sch_retire_code   <= CODE_INVALID;
+        sch_retire_crc    <= {PFD_NU{1'b0}};
+        sch_retire_iters  <= {ITERS_W{1'b0}};
+        sch_retire_pivots <= {PIVOTS_W{1'b0}};
+        sch_retire_cycles <= {CYCLES_W{1'b0}};
+      end else if (retire_bound) begin
+        sch_retire_code   <= finished_code_q;
+        sch_retire_crc    <= finished_crc_q;
+        sch_retire_iters  <= finished_iters_q;
+        sch_retire_pivots <= finished_pivots_q;
+        sch_retire_cycles <= cycles_q[head_index];
+      end
+
+      sch_slot_release <= head_slot_release;
+      if (head_slot_release) begin
+        sch_slot_release_slot <= sslot_q[head_index];
+      end
+    end
+  end
+
+  // reception result, MALFORMED before MISSING as over the antennas
+  wire [CODE_W-1:0] head_est_code = est_code_q[head_index];
+  wire [CODE_W-1:0] head_fft_code = fft_code_q[head_index];
+  wire head_malformed = (head_est_code == CODE_MALFORMED) || (head_fft_code == CODE_MALFORMED);
+  wire head_missing = (head_est_code == CODE_MISSING) || (head_fft_code == CODE_MISSING);
+
+  assign sch_job_take = take;
+  assign est_job_valid = (est_ptr_q != tail_q);
+  assign est_job_block = desc_q[est_index][PFD_D_BLOCK+:PFD_BLOCK_W];
+  assign est_slot_free = eslot_free_q;
+  assign head_valid = !ring_empty;
+  assign head_ready = !ring_empty && est_done_q[head_index] && fft_done_q[head_index];
+  assign head_code = head_malformed ? CODE_MALFORMED : head_missing ? CODE_MISSING : CODE_OK;
+  assign head_desc = desc_q[head_index];
+  assign head_sslot = sslot_q[head_index];
+  assign head_eslot = eslot_q[head_index];
+  assign head_shift = shift_q[head_index];
+  assign busy_rx = (est_ptr_q != tail_q) || (fft_ptr_q != tail_q);
+
+  // the slot field only serves the bound checker, completions arrive in order
+  wire unused_rx_slot = fft_rx_slot;
+
+endmodule
