@@ -197,7 +197,7 @@ address name          type contents
                            symbol, for the entry at TRELLIS_ADDR
 0x070   CNT_JOBS      RO   status records sent
 0x074   CNT_CRC_FAIL  RO   users whose CRC failed
-0x078   CNT_PIVOT     RO   pivot clamps
+0x078   CNT_PIVOT     RO   sum of the pivot fields of the status records sent
 0x07c   CNT_SAT       RO   saturated inverse transform outputs
 ======= ============= ==== =========================================================
 
@@ -211,8 +211,8 @@ newest job still in the queue (the check is skipped when the queue is empty). An
 no input and retires in order with status INVALID.
 
 Permutation tables are loaded through PERM_CTRL, PERM_DATA and PERM_COMMIT. Entry ``m`` is the code
-position carried by channel position ``m``. The commit builds the inverse table, which takes up
-to 2,048 cycles, and sets the bank's valid flag only if the entries form a permutation of the
+position carried by channel position ``m``. The commit builds the inverse table, which takes 2,052
+cycles for a bit table and 1,028 for a symbol table, and sets the bank's valid flag only if the entries form a permutation of the
 table's length. Otherwise IRQ_STATUS bit 5 is set and the bank stays invalid. A write to
 PERM_CTRL, PERM_DATA or PERM_COMMIT that concerns a bank named by a queued or active job, or that
 arrives while a build is running, is refused with SLVERR and IRQ_STATUS bit 2. The same applies to
@@ -230,13 +230,17 @@ status record leaves the block.
 Reset
 -----
 
-While ``rst_n`` is low every ``tready`` and ``tvalid`` output, ``s_axi_awready``, ``s_axi_wready``,
-``s_axi_arready``, ``s_axi_bvalid``, ``s_axi_rvalid`` and ``irq`` are low. The release of
-``rst_n`` is synchronized inside the block, so the ports start accepting transfers on the third
-rising edge after the release. Reset clears the job queue, every buffer's ownership, the framers
-(which then discard up to the next valid start beat), the counters and the registers, which take
-their reset values: CTRL 0, IRQ_ENABLE 0, PIVOT_FLOOR 64, every permutation bank invalid, and the
-trellis tables set to the (5,7) code for QPSK and the standard code for 16-QAM.
+While ``rst_n`` is low every ``tready`` and ``tvalid`` output, ``s_axi_awready``,
+``s_axi_wready``, ``s_axi_arready``, ``s_axi_bvalid``, ``s_axi_rvalid`` and ``irq`` are low. The
+release of ``rst_n`` is synchronized inside the block. The ready outputs rise after the third
+rising edge after the release, so the first transfer on any port is accepted on the fourth edge.
+
+Reset clears the job queue, every buffer's ownership, the framers (which then discard up to the
+next valid start beat), the counters and the registers, which take their reset values: CTRL 0,
+IRQ_ENABLE 0, PIVOT_FLOOR 64, every permutation bank invalid, and the trellis tables set to the
+(5,7) code for QPSK and the four-state 16-QAM code given under pfd_dec in the microarchitecture.
+
+The block has one clock and one reset, so no part of it is reset alone.
 
 Ordering
 --------

@@ -612,9 +612,12 @@ looks at a start beat before it takes it.
 Jobs and retirement
 """""""""""""""""""
 
-A job is taken when it is INVALID, or when a sample slot is free, and at most 16 taken jobs wait
-for retirement. A bound job takes the lower free sample slot, is announced on ``sch_bind_*`` one
-cycle after ``sch_job_take``, and holds an estimate slot from its start beat on. The reception of
+A job is taken when it is INVALID, or when fewer than two bound jobs wait for their antenna blocks,
+and at most 16 taken jobs wait for retirement. Bound jobs take the sample slots in turn, so a job
+may be announced with a slot that an earlier job still holds, and the sample framers hold its block
+until ``sch_slot_release`` frees the slot, as they do for the estimates. A bound job is announced
+on ``sch_bind_*`` one cycle after ``sch_job_take`` and holds an estimate slot from its start beat
+on. The reception of
 the head job ends when both ``fft_rx_done`` and the estimates framer have reported it. Its result is
 MALFORMED if either port saw a wrong length, else MISSING if either saw a newer block, else OK. A
 job whose reception failed releases its sample slot at once and retires with that code. An INVALID
@@ -661,10 +664,11 @@ and ``Vbar`` for users without soft symbols. The first iterating user's ``Y`` go
 engine as the pass produces it. Its last beat is held until ``slv_q0_valid`` and ``ic_sh_valid``
 have come, its lane assignment is taken and its context was loaded 16 cycles earlier. The contexts
 of all iterating users are loaded in user order, one per cycle, once the gains and shifts are final.
-Every later user is assigned and then read from ``Y`` at one beat per cycle. A last beat waits until
-the engine has begun the output of the previous transform, so the engine has taken the previous
-``sch_inv_sh``, and at most two transforms are pending. Iterating users alternate between the
-lanes in user order, the first on lane 0 in every iteration.
+Every later user is assigned while the previous one is read, and is read from ``Y`` at one beat per
+cycle with one idle cycle between users. A last beat waits until the engine has begun the output of
+the previous transform, so the engine has taken the previous ``sch_inv_sh``, and at most two
+transforms are pending. Iterating users alternate between the lanes in user order, the first on
+lane 0 in every iteration.
 
 ``sch_tz_*`` follows ``fft_inv_*`` by 2 cycles, with the previous soft symbols read from the user's
 buffer beside each beat, or zero for a user without soft symbols.
@@ -673,23 +677,37 @@ Iterations
 """"""""""
 
 A decision leaves on ``sch_rel_*`` one cycle after ``dec_done_valid``. The user is released when its
-CRC passed and its ``q0`` is not zero, or when the iteration number reaches its cap. Once any user of
-the iteration goes on, every user decoded in the iteration is gathered after its ``map_var_valid``,
-the lowest such user first, one at a time. A gather starts the forward engine and ``pfd_ilv`` in the
-same cycle and takes over the user's new ``var`` and ``sv`` (from ``map_sv_peak`` by the rule of the
-forward transform). The next pass starts once every user of the iteration is decided and every
-gather has started, and it reads behind the last one. When no user goes on, the job waits until at
-least 3 cycles after the last decision and ``dec_bits_idle`` is high, and retires with OK, or CRC
-when any active user failed. A parity error seen while the job is processed makes its code PARITY, and
-its packets are still sent.
+CRC passed and its ``q0`` is not zero, or when the iteration number reaches its cap.
 
-=================================================== ================
-figure (8 users, 4 antennas)                        cycles
-=================================================== ================
-last input beat to the first pass position          about 2,100
-pass, first to last position                        2,046
-time pass of each user after the first              515
-=================================================== ================
+A decided user is gathered after its ``map_var_valid`` while any user of the iteration goes on or
+may still go on (an undecided user below its cap). The gather cannot wait for the last decision,
+because ``pfd_ilv`` reuses a user's soft-value buffer for the user two places later on the same
+lane, so a user released early may be gathered in vain. Gathers are handed to ``pfd_ilv`` in the
+order of readiness, the lowest user first, with at most one waiting beside the running one, and the
+user's new ``var`` and ``sv`` (from ``map_sv_peak`` by the rule of the forward transform) are taken
+over then. The forward engine is started for each gather when it is idle, which is no later than
+the cycle of the previous gather's last beat and before the first beat of its own. The next pass
+starts once every user of the iteration is decided and every gather has started in the forward
+engine, and it reads behind the last one. When no user goes on, the job waits until at least 3
+cycles after the last decision and ``dec_bits_idle`` is high, and retires with OK, or CRC when any
+active user failed, without waiting for gathers in vain. A parity error seen while the job is
+processed makes its code PARITY, and its packets are still sent.
+
+The figures below come from a run of the whole block with 8 QPSK users on 4 antennas and caps of
+2, with random samples and estimates, so every user ran to its cap.
+
+=========================================================== ==========
+figure                                                      cycles
+=========================================================== ==========
+last input beat to the first pass position                  2,093
+pass, first to last position                                2,046
+last position to the first user's last inverse input beat   about 90
+inverse input of each further user                          513 to 560
+iteration period                                            8,077
+last input beat to retirement, two iterations               17,727
+=========================================================== ==========
+
+An inverse input takes more than 513 cycles when the user's lane has no free metric buffer yet.
 
 Buffers
 -------

@@ -517,7 +517,7 @@ def generate_top(case, seed, out):
         code = STATUS_CODES["OK"] if ok else STATUS_CODES["CRC"]
         counters["jobs"] += 1
         counters["crc_fail"] += sum(1 for release in result["released"].values() if not release["crc_ok"])
-        counters["pivot"] += sum(int(np.sum(taps["clamps"])) for taps in result["iterations"])
+        counters["pivot"] += pivots
         counters["sat"] += sum(int(np.sum(user["z_saturated"])) for taps in result["iterations"]
                                for user in taps["users"].values())
         if inject == "abort":

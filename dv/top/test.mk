@@ -1,0 +1,67 @@
+# top-level tests as NAME:CASE; each runs in both simulators as top-NAME-SIM
+TOP_TESTS := eight-users:top_eight_users_cap1 \
+	two-antennas:top_two_antennas_cap1 \
+	back-to-back:top_back_to_back \
+	third-block:top_three_blocks \
+	invalid-between:top_invalid_between \
+	unqueued-block:top_unqueued_block \
+	wrapped-number:top_wrapped_number \
+	reset-mid-traffic:top_back_to_back \
+	recovery:top_recovery \
+	early-termination:top_early_termination \
+	zero-user:top_zero_user \
+	zero-gain-user:top_zero_gain_user \
+	sui5-two-antennas:top_sui5_two_antennas \
+	target-five-iterations:top_eight_users_cap5 \
+	target-eight-iterations:top_eight_users_cap8
+
+# extra testbench arguments per test; the targets are the requirements' cycle counts
+TOP_ARGS_unqueued-block := +unqueued_block
+TOP_ARGS_wrapped-number := +register_checks
+TOP_ARGS_reset-mid-traffic := +reset_after_bits=10
+TOP_ARGS_recovery := +gap_percent=3 +max_cycles=1500000 +aligned_blocks
+TOP_ARGS_target-five-iterations := +bits_target=45000
+TOP_ARGS_target-eight-iterations := +status_target=70000
+
+TOP_NAMES := $(foreach t,$(TOP_TESTS),$(word 1,$(subst :, ,$(t))))
+TESTS += $(foreach n,$(TOP_NAMES),top-$(n)-poppy top-$(n)-verilator)
+COVERAGE_TESTS += $(foreach n,$(TOP_NAMES),top-$(n)-verilator)
+
+TOP_SEED ?= 1
+TOP_VECTORS := build/dv_top/vec
+TOP_VERILATOR_DIR := build/dv_top/verilator
+TOP_VERILATOR_OBJ := $(TOP_VERILATOR_DIR)/obj$(if $(COVERAGE),_cov)
+
+# $(call top_vectors,CASE): vectors of the bit-true model, made again when the case or the model changes;
+# the lock keeps the two simulators' runs of one case from writing the folder at once
+top_vectors = mkdir -p $(TOP_VECTORS) && flock $(TOP_VECTORS)/$(1).lock sh -c '\
+	if [ -f $(TOP_VECTORS)/$(1)/done ] && [ -z "$$(find dv/tests/cases/$(1).json dv/model -name "*.json" -newer $(TOP_VECTORS)/$(1)/done -o -name "*.py" -newer $(TOP_VECTORS)/$(1)/done)" ]; then exit 0; fi; \
+	rm -rf $(TOP_VECTORS)/$(1) && \
+	python3 dv/model/gen_vectors.py top --case dv/tests/cases/$(1).json --out $(TOP_VECTORS)/$(1) > $(TOP_VECTORS)/$(1).log && \
+	touch $(TOP_VECTORS)/$(1)/done'
+
+# one model of the testbench serves every top-level test in the second simulator
+top_verilator_build = mkdir -p $(TOP_VERILATOR_DIR) && flock $(TOP_VERILATOR_DIR)/build.lock sh -c '\
+	if [ -x $(TOP_VERILATOR_OBJ)/Vtb_top ] && [ -z "$$(find rtl dv/top dv/checkers -type f -newer $(TOP_VERILATOR_OBJ)/Vtb_top)" ]; then exit 0; fi; \
+	$(SIM_VERILATOR) $(VERILATOR_COVERAGE_BUILD) -j $(NPROC) +1364-2005ext+v --top-module tb_top \
+		-Mdir $(TOP_VERILATOR_OBJ) -f dv/top/tb.f > $(TOP_VERILATOR_DIR)/build$(if $(COVERAGE),_cov).log 2>&1 || \
+		{ cat $(TOP_VERILATOR_DIR)/build$(if $(COVERAGE),_cov).log; exit 1; }'
+
+define top_test
+.PHONY: test-top-$(1)-poppy test-top-$(1)-verilator
+
+test-top-$(1)-poppy:
+	@$$(call top_vectors,$(2))
+	@$$(call poppy_run,build/sim/top-$(1)-poppy,dv/top/tb.f,tb_top,$(TOP_SEED),+vectors=$(TOP_VECTORS)/$(2) $(TOP_ARGS_$(1)))
+
+test-top-$(1)-verilator:
+	@$$(call top_vectors,$(2))
+	@$$(call top_verilator_build)
+	@set -o pipefail; mkdir -p build/sim/top-$(1)-verilator $(if $(COVERAGE),$(COVERAGE_DIR)) && \
+		$(TOP_VERILATOR_OBJ)/Vtb_top +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) \
+		+seed=$(TOP_SEED) +vectors=$(TOP_VECTORS)/$(2) $(TOP_ARGS_$(1)) \
+		$$(call VERILATOR_COVERAGE_RUN,build/sim/top-$(1)-verilator) 2>&1 | tee build/sim/top-$(1)-verilator/sim.log && \
+		$$(call sim_check,build/sim/top-$(1)-verilator)
+endef
+
+$(foreach t,$(TOP_TESTS),$(eval $(call top_test,$(word 1,$(subst :, ,$(t))),$(word 2,$(subst :, ,$(t))))))
