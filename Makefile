@@ -51,7 +51,7 @@ lint-pfd:
 
 # tests
 test:
-	@MAKE="$(MAKE)" TEST_JOBS=$(TEST_JOBS) dv/run_tests.sh $(TESTS)
+	@MAKE="$(MAKE)" TEST_JOBS=$(TEST_JOBS) ALL_TESTS="$(TESTS)" dv/run_tests.sh $(TESTS)
 
 coverage:
 	@test -n "$(strip $(COVERAGE_TESTS))" || { echo "coverage: no test supports coverage yet" >&2; exit 1; }

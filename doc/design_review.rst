@@ -30,9 +30,9 @@ DR-6    high     A parity error in a permutation table during   The damaged dire
                  and the software reload cannot finish in time. naming the bank wait.
 DR-7    high     An 8-way add-compare-select with               Parallel-transition maximum outside the       synthesis of pfd_dec
                  normalization takes 3.9 to 4.9 ns, so a step   loop, all-pairs comparison with one-hot       (make synth), unit test
-                 needs two cycles and 8 iterations take         select, wrap-around path metrics.             dec-poppy, dec-verilator
+                 needs two cycles and 8 iterations take         select, wrap-around path metrics.             dec-sim, dec-verilator
                  97,700 cycles.
-DR-8    high     The first user streams into the inverse        The combiner records each user's peak and     fft-poppy (inverse with
+DR-8    high     The first user streams into the inverse        The combiner records each user's peak and     fft-sim (inverse with
                  engine before its peak exists, so a block      passes values unclipped at 24 bits, the       24-bit input), top tests
                  exponent could only be predicted and one       inverse engine carries 35 bits and applies
                  clipped bin spoils all 1,024 samples.          the shift at its output.

@@ -26,9 +26,10 @@ named below can be probed in simulation as ``pfd_top.<net>``.
 Schedule of one block
 ---------------------
 
-1. Receive. ``pfd_sch`` takes the oldest job from ``pfd_ctl`` when a sample slot is free and
-   announces it to the framers with its slot. Each framer keeps a list of announced jobs and serves
-   the oldest one it has not finished. The estimates framer in ``pfd_sch`` also needs a free
+1. Receive. ``pfd_sch`` takes the oldest job from ``pfd_ctl`` while fewer than two taken jobs
+   wait for their antenna blocks, gives it the next sample slot in turn, and announces it to the
+   framers. Each framer keeps a list of announced jobs and serves the oldest one it has not
+   finished. A start beat of a job whose slot is still held waits under backpressure. The estimates framer in ``pfd_sch`` also needs a free
    estimate slot and holds its port otherwise. An INVALID job is taken without a slot and is not
    announced.
 2. Front transform. When the job's blocks are complete and the previous job has retired, the
@@ -172,8 +173,8 @@ sch_slot_release_slot    in    1            that slot
 sch_inv_valid            in    1            inverse input beat (gaps allowed)
 sch_inv_data             in    PFD_YPAIR_W  positions ``2j`` (bits 47:0) and ``2j + 1``
 sch_inv_last             in    1            beat 511
-sch_inv_sh               in    5            output shift, held from the last input beat until
-                                            the last output beat
+sch_inv_sh               in    5            output shift, sampled 36 cycles after the last
+                                            input beat of a transform
 fft_inv_valid            out   1            output beat
 fft_inv_addr             out   9            beat index ``j``
 fft_inv_data             out   PFD_PAIR_W   time indices ``j`` (bits 31:0) and ``j + 512``
@@ -474,8 +475,10 @@ ilv_perr                 out   1            pulse, parity error
 ======================== ===== ============ =================================================
 
 The unit also takes the ``ctl_perm_*`` write path and the ``map_llr_*`` and ``map_sv_*``
-streams. A user's soft values stay in its lane's soft-value buffer until the user is gathered or
-released.
+streams. A user's soft values stay in its lane's soft-value buffer until the user started two
+places later on the same lane overwrites them, so ``pfd_sch`` gathers a decided user at once
+while any user may go on iterating. ``pfd_ilv`` holds a lane start while a gather that reads its
+buffer runs or waits, and it queues one gather request behind a running one.
 
 pfd_dec
 ~~~~~~~

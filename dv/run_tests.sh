@@ -4,7 +4,7 @@ set -uo pipefail
 
 make_cmd=${MAKE:-make}
 jobs=${TEST_JOBS:-1}
-known_file=dv/known_failing.txt
+known_file=doc/known_issues.rst
 log_dir=build/tests
 mkdir -p "$log_dir"
 
@@ -14,24 +14,31 @@ if [ $# -eq 0 ]; then
   exit 1
 fi
 
-# known-failing list: name # reason
+# known-failing tests: the entries "- ``name``: reason" of the section "Failing tests"
 declare -A known=()
 list_errors=0
 if [ -f "$known_file" ]; then
-  while IFS= read -r line || [ -n "$line" ]; do
-    case "$line" in '' | '#'*) continue ;; esac
-    name=$(sed -E 's/[[:space:]]*#.*//; s/^[[:space:]]+//; s/[[:space:]]+$//' <<<"$line")
-    reason=$(sed -nE 's/^[^#]*#[[:space:]]*//p' <<<"$line")
+  while IFS=$'\t' read -r name reason; do
     if [ -z "$reason" ]; then
       echo "$known_file: $name has no reason"
       list_errors=$((list_errors + 1))
     fi
     known[$name]=$reason
-  done <"$known_file"
+  done < <(awk '
+    /^Failing tests$/ { inside = 1; next }
+    inside && /^[A-Z][A-Za-z ]+$/ { inside = 0 }
+    inside && /^- ``[^`]+``/ {
+      line = $0
+      sub(/^- ``/, "", line)
+      name = line; sub(/``.*$/, "", name)
+      reason = line; sub(/^[^`]*``:?[ ]*/, "", reason)
+      print name "\t" reason
+    }' "$known_file")
 fi
 
+all_tests=${ALL_TESTS:-$*}
 for name in "${!known[@]}"; do
-  if ! printf '%s\n' "$@" | grep -qxF -- "$name"; then
+  if ! printf '%s\n' $all_tests | grep -qxF -- "$name"; then
     echo "$known_file: $name is not a test"
     list_errors=$((list_errors + 1))
   fi

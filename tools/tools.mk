@@ -9,7 +9,7 @@ NPROC := $(shell nproc 2>/dev/null || echo 2)
 VERILATOR_JOBS ?= 4
 
 # simulation
-SIM_POPPY := $(POPPY) sim --timescale 1ns/1ps
+SIM_TEAM := $(POPPY) sim --timescale 1ns/1ps
 SIM_VERILATOR := $(VERILATOR) --binary --timing --assert --timescale 1ns/1ps --x-initial unique --x-assign unique -Wno-fatal
 
 COVERAGE_DIR ?= build/coverage
@@ -20,9 +20,9 @@ VERILATOR_COVERAGE_RUN = $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE_DI
 # a run passes when the simulator exits 0 and the testbench printed its pass line
 sim_check = grep -q '^TEST PASSED' $(1)/sim.log || { echo "$(1): no TEST PASSED line"; exit 1; }
 
-# $(call poppy_run,BUILD_DIR,FILELIST,TOP,SEED[,EXTRA_ARGS])
-poppy_run = set -o pipefail; mkdir -p $(1) && \
-	$(SIM_POPPY) -f $(2) --top $(3) --seed $(4) +seed=$(4) $(5) 2>&1 | tee $(1)/sim.log && \
+# $(call sim_run,BUILD_DIR,FILELIST,TOP,SEED[,EXTRA_ARGS])
+sim_run = set -o pipefail; mkdir -p $(1) && \
+	$(SIM_TEAM) -f $(2) --top $(3) --seed $(4) +seed=$(4) $(5) 2>&1 | tee $(1)/sim.log && \
 	$(call sim_check,$(1))
 
 # $(call verilator_run,BUILD_DIR,FILELIST,TOP,SEED[,EXTRA_BUILD_ARGS[,EXTRA_RUN_ARGS]])

@@ -64,7 +64,7 @@ run_one() {
   # mutated file is elaborated on its own, finding the others by file name
   local top library=()
   top=$(basename "$file" .v)
-  for dir in rtl/*/; do
+  for dir in rtl/*/ rtl/common/macros/; do
     library+=(-y "${dir%/}")
   done
   if ! (cd "$tree" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style --top-module "$top" \
@@ -73,11 +73,13 @@ run_one() {
     return 0
   fi
 
-  if (cd "$tree" && timeout "$timeout_seconds" $make_cmd --no-print-directory "test-$test") >"$work/test.log" 2>&1; then
-    echo survived
-  else
-    echo killed
-  fi
+  # a wall-clock time-out is no kill, only the testbench's own checks and cycle watchdog are
+  (cd "$tree" && timeout "$timeout_seconds" $make_cmd --no-print-directory "test-$test") >"$work/test.log" 2>&1
+  case $? in
+    0) echo survived ;;
+    124) echo timeout ;;
+    *) echo killed ;;
+  esac
 }
 
 if [ "${1:-}" != "--enabled" ]; then
@@ -117,13 +119,21 @@ if [ ${#waived[@]} -gt 2 ]; then
   problems=$((problems + 1))
 fi
 
+# the enabled rows run side by side, each in its own copy
+jobs=${MUTANT_JOBS:-$(nproc)}
+export -f run_one
+export table out_dir timeout_seconds make_cmd
+awk -F'\t' '!/^#/ && $1 != "id" { print $1 "\t" $2 }' "$table" | while IFS=$'\t' read -r id unit; do
+  grep -qxF -- "$unit" <<<"$enabled" && echo "$id"
+done | xargs -r -P "$jobs" -I{} bash -c 'mkdir -p "$out_dir/$1" && run_one "$1" </dev/null >"$out_dir/$1.result"' _ {}
+
 killed=0
 survived=0
 results="$out_dir/results.tsv"
 printf 'id\tunit\ttest\tresult\n' >"$results"
 while IFS=$'\t' read -r id unit _ _ _ _ _ _ test; do
   grep -qxF -- "$unit" <<<"$enabled" || continue
-  result=$(run_one "$id" </dev/null)
+  result=$(cat "$out_dir/$id.result" 2>/dev/null || echo missing)
   printf '%s\t%s\t%s\t%s\n' "$id" "$unit" "$test" "$result" >>"$results"
   case "$result" in
     killed)

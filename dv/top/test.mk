@@ -24,7 +24,7 @@ TOP_ARGS_target-five-iterations := +bits_target=45000
 TOP_ARGS_target-eight-iterations := +status_target=70000
 
 TOP_NAMES := $(foreach t,$(TOP_TESTS),$(word 1,$(subst :, ,$(t))))
-TESTS += $(foreach n,$(TOP_NAMES),top-$(n)-poppy top-$(n)-verilator)
+TESTS += $(foreach n,$(TOP_NAMES),top-$(n)-sim top-$(n)-verilator)
 COVERAGE_TESTS += $(foreach n,$(TOP_NAMES),top-$(n)-verilator)
 
 TOP_SEED ?= 1
@@ -48,11 +48,11 @@ top_verilator_build = mkdir -p $(TOP_VERILATOR_DIR) && flock $(TOP_VERILATOR_DIR
 		{ cat $(TOP_VERILATOR_DIR)/build$(if $(COVERAGE),_cov).log; exit 1; }'
 
 define top_test
-.PHONY: test-top-$(1)-poppy test-top-$(1)-verilator
+.PHONY: test-top-$(1)-sim test-top-$(1)-verilator
 
-test-top-$(1)-poppy:
+test-top-$(1)-sim:
 	@$$(call top_vectors,$(2))
-	@$$(call poppy_run,build/sim/top-$(1)-poppy,dv/top/tb.f,tb_top,$(TOP_SEED),+vectors=$(TOP_VECTORS)/$(2) $(TOP_ARGS_$(1)))
+	@$$(call sim_run,build/sim/top-$(1)-sim,dv/top/tb.f,tb_top,$(TOP_SEED),+vectors=$(TOP_VECTORS)/$(2) $(TOP_ARGS_$(1)))
 
 test-top-$(1)-verilator:
 	@$$(call top_vectors,$(2))

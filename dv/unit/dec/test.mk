@@ -1,7 +1,7 @@
-TESTS += dec-poppy dec-verilator
+TESTS += dec-sim dec-verilator
 COVERAGE_TESTS += dec-verilator
 
-.PHONY: test-dec-poppy test-dec-verilator
+.PHONY: test-dec-sim test-dec-verilator
 
 # vectors of the bit-true model: the decoder cases and the tables with parallel transitions
 dec_vectors = mkdir -p $(1) && \
@@ -9,9 +9,9 @@ dec_vectors = mkdir -p $(1) && \
 	python3 dv/unit/dec/gen_tables.py --out $(1)/tables >> $(1)/vectors.log
 dec_args = +vectors=$(1)/vectors +tables=$(1)/tables
 
-test-dec-poppy:
-	@$(call dec_vectors,build/sim/dec-poppy) && \
-	$(call poppy_run,build/sim/dec-poppy,dv/unit/dec/tb.f,tb_dec,1,$(call dec_args,build/sim/dec-poppy))
+test-dec-sim:
+	@$(call dec_vectors,build/sim/dec-sim) && \
+	$(call sim_run,build/sim/dec-sim,dv/unit/dec/tb.f,tb_dec,1,$(call dec_args,build/sim/dec-sim))
 
 test-dec-verilator:
 	@$(call dec_vectors,build/sim/dec-verilator) && \

@@ -1,7 +1,7 @@
-TESTS += slv-poppy slv-verilator
+TESTS += slv-sim slv-verilator
 COVERAGE_TESTS += slv-verilator
 
-.PHONY: test-slv-poppy test-slv-verilator
+.PHONY: test-slv-sim test-slv-verilator
 
 # vectors of the bit-true model: the shared solver cases and the unit's own
 slv_vectors = mkdir -p $(1) && \
@@ -11,9 +11,9 @@ slv_vectors = mkdir -p $(1) && \
 
 slv_plusargs = +vectors=$(1)/vectors +vectors_extra=$(1)/vectors_extra
 
-test-slv-poppy:
-	@$(call slv_vectors,build/sim/slv-poppy) && \
-	$(call poppy_run,build/sim/slv-poppy,dv/unit/slv/tb.f,tb_slv,1,$(call slv_plusargs,build/sim/slv-poppy))
+test-slv-sim:
+	@$(call slv_vectors,build/sim/slv-sim) && \
+	$(call sim_run,build/sim/slv-sim,dv/unit/slv/tb.f,tb_slv,1,$(call slv_plusargs,build/sim/slv-sim))
 
 test-slv-verilator:
 	@$(call slv_vectors,build/sim/slv-verilator) && \

@@ -1,0 +1,97 @@
+# Pollock-FDE
+
+Pollock-FDE is an iterative frequency-domain multi-user MIMO detector and decoder for a
+single-carrier uplink with a cyclic prefix. It takes four receive antennas and up to eight
+co-channel users in 1,024-symbol blocks, detects them with the frequency-domain MMSE turbo
+detector of "Frequency-domain MIMO turbo detector" (Sections 2.3 to 2.5 and Appendix A.4), and
+decodes each user with a windowed max-log-MAP decoder, iterating up to a per-user cap with early
+termination on a CRC-16. It is written in Verilog-2005 for one 333 MHz clock on ASAP7.
+
+```
+                 +-----------+ jobs, status
+  s_axi -------->|  pfd_ctl  |-----------------------------------------> m_axis_status, irq
+                 +-----------+
+                       | jobs         retire
+                       v               ^
+  s_axis_est ----> +-----------+  H, R, Vbar   +---------+  x, r   +---------+
+                   |  pfd_sch  |-------------->| pfd_slv |-------->|         |
+  s_axis_ant0..3   | buffers,  |-------------------------------------> pfd_ic  |
+        |          | schedule  |<---------------- Y ---------------|         |
+        v          +-----------+                                   +---------+
+  +-----------+      |    ^  Y, z                                     ^  | zt
+  |  pfd_fft  |<-----+    +-------------------------------------------+  v
+  | framers,  |---- R, Vbar ---> pfd_sch            +---------+   +---------+
+  | fwd, inv  |<---- soft symbols ------------------| pfd_ilv |<--| pfd_map |
+  +-----------+                                     +---------+   +---------+
+                                                        |  ^          ^
+                                                        v  | ext      |
+                                                    +---------+       |
+                                                    | pfd_dec |-------+--> m_axis_bits
+                                                    +---------+
+```
+
+## Features
+
+What runs today, bit-exact against the bit-true model in both simulators:
+
+- QPSK users with the rate-1/2 (5,7) code and a 2,048-bit interleaver per user, up to 8 users on
+  any set of 1 to 4 antennas, with a 16- to 128-symbol prefix.
+- Up to 8 detector-decoder iterations per user with the iteration barrier, soft-symbol feedback,
+  interference cancellation and bias, and per-user early termination on the CRC-16. A user whose
+  gain is zero is always reported as failed.
+- Two blocks in flight: one block is received into the second sample and estimate slots while the
+  previous one iterates.
+- Block numbers with an 8-bit check on every input port, prefix removal, length checks
+  (MALFORMED), MISSING blocks, discard of stale and unused blocks and of blocks that arrive with no
+  job queued, and resynchronization at the next start beat after reset.
+- A 16-entry job queue with descriptor validation, INVALID jobs retired in order, exactly one
+  status record per pushed job in push order, and the counters.
+- 16 permutation banks loaded over AXI4-Lite, each with its inverse built and checked on commit.
+- A pivot floor on the solver with clamps counted per job, symmetric LLR saturation, and soft
+  symbol variance held within 0 and 1.
+
+16-QAM, abort of a taken job, the watchdogs and the handling of parity errors are not built yet;
+`doc/known_issues.rst` lists them with every other known issue.
+
+## Documents
+
+- `doc/interface.rst`: ports, stream formats, registers, status records, reset and ordering.
+- `doc/numerics.rst`: the fixed-point format and rounding of every value.
+- `doc/microarchitecture.rst`: units, their boundaries, the schedule and the buffers.
+- `doc/design_review.rst`: findings of the plan reviews and the tests that cover them.
+- `include/pfd_regs.h`: the register header for software.
+- `tools/README.rst`: which tool runs each step, and their versions.
+
+## Building and testing
+
+The test command is
+
+```
+make lint test elab
+```
+
+`make lint` runs Verilator and slang on each unit and on the whole design, `make test` runs the
+unit and top-level testbenches in both simulators and the model self-checks, and `make elab`
+reads the whole design in synthesis and refuses latches, combinational loops and undriven or
+multiply driven nets. `make synth`, `make formal`, `make coverage`, `make mutants` and `make ber`
+run outside that command. The models need Python 3 with numpy and scipy.
+
+## Results
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| last input beat to status record, 8 QPSK users, 4 antennas, 8 iterations | 70,000 cycles | 66,197 cycles | `make test-top-target-eight-iterations-sim` |
+| last input beat to last decoded bit, 8 users, 5 iterations | 45,000 cycles | 41,965 cycles | `make test-top-target-five-iterations-sim` |
+| Eb/N0 at BER 1e-3, 5-tap channel, 6 users, 4 antennas: floating point / bit-true | gap at most 0.5 dB | -0.47 dB / -0.46 dB | `make ber` |
+| Eb/N0 at BER 1e-3, SUI-5, 2 users, 2 antennas: floating point / bit-true | gap at most 0.5 dB | 5.54 dB / 5.53 dB | `make ber` |
+| synthesis at 3.0 ns, slow corner, with the fakeram macros | no negative slack | met by the layout estimate with 2 ps to spare, 1,309,365 cells, 166,409 registers, 491,334 um2 | `make synth` |
+
+The BER figures count Eb per payload bit and receive antenna over 200 to 400 blocks per point
+(`dv/ber/README.rst`). Synthesis was run once on the design as committed here and no layout has
+been run, so the timing figure is an estimate. The synthesis, layout and simulation tools are
+described in `tools/README.rst`.
+
+## Known issues
+
+`doc/known_issues.rst` is the list of failing tests, missed targets, features not yet built and
+known weaknesses.
