@@ -9,23 +9,23 @@ A test named as planned has not been written yet.
 ======= ======== ============================================== ============================================= =========================
 id      severity failing case                                   fix                                           covered by
 ======= ======== ============================================== ============================================= =========================
-DR-1    high     Jobs T1, T2 (cap 9, so INVALID) and T3 for     Every block carries a block number on its     planned: top-invalid-mid
+DR-1    high     Jobs T1, T2 (cap 9, so INVALID) and T3 for     Every block carries a block number on its     top-invalid-between-sim
                  blocks K to K+2. T2 binds nothing, T3 takes    start beat and every descriptor names one.
                  block K+1 and every later job is one block     Framers discard blocks older than the job
                  late without an error.                         they serve.
-DR-2    high     A 2-antenna job leaves block k on ports 2      Block numbers, and a framer discards a block  planned: top-unused-port
+DR-2    high     A 2-antenna job leaves block k on ports 2      Block numbers, and a framer discards a block  fft-sim (unused ports)
                  and 3, the next 4-antenna job takes it there   that its job does not use.
                  and mixes two blocks in its spectra.
-DR-3    high     Reset at beat 600 of a block. Neither tlast    Start flag and block number on every first    planned: top-reset-mid
+DR-3    high     Reset at beat 600 of a block. Neither tlast    Start flag and block number on every first    top-reset-mid-traffic-sim
                  nor the estimates port can tell a mid-block    beat. After reset or a framing error a
                  beat from a first beat.                        framer discards up to the next start beat.
-DR-4    high     User 3 is QPSK in one job and 16-QAM in the    16 permutation banks with kind and valid      planned: top-bank-change
+DR-4    high     User 3 is QPSK in one job and 16-QAM in the    16 permutation banks with kind and valid      planned: 16-QAM tests
                  next, which is pushed while the first still    flags, one named per user. Writes to a bank
                  deinterleaves with the old table.              or trellis table in use are refused.
-DR-5    high     Queue full, the uplink stops, abort-all.       A job aborted before it binds retires at      planned: top-abort-unbound
+DR-5    high     Queue full, the uplink stops, abort-all.       A job aborted before it binds retires at      planned: abort tests
                  Fourteen aborted jobs wait for blocks that     once in order. An input watchdog covers
                  never come and every push is refused.          blocks that never start.
-DR-6    high     A parity error in a permutation table during   The damaged direction is rebuilt from the     planned: top-bank-rebuild
+DR-6    high     A parity error in a permutation table during   The damaged direction is rebuilt from the     planned: parity tests
                  one block; the next block names the same bank  intact one with the load logic while jobs
                  and the software reload cannot finish in time. naming the bank wait.
 DR-7    high     An 8-way add-compare-select with               Parallel-transition maximum outside the       synthesis of pfd_dec
@@ -36,24 +36,24 @@ DR-8    high     The first user streams into the inverse        The combiner rec
                  engine before its peak exists, so a block      passes values unclipped at 24 bits, the       24-bit input), top tests
                  exponent could only be predicted and one       inverse engine carries 35 bits and applies
                  clipped bin spoils all 1,024 samples.          the shift at its output.
-DR-9    medium   The pass reads a user's spectrum behind the    Port maps of R, Vbar and the time-domain      top tests with 8 users
+DR-9    medium   The pass reads a user's spectrum behind the    Port maps of R, Vbar and the time-domain      top-target-eight-iterations-sim
                  forward engine; with one sample per word on    soft symbols give reader and writer full
                  one-port macros the reader gets no slot.       rate (see the microarchitecture).
-R-1     high     Block number 0 after 65,535, or a job after    Numbers compare by signed 16-bit difference,  planned: top-block-wrap
-                 8 s of idle uplink, is INVALID under an        order is checked only against jobs still in
-                 unsigned or plain signed comparison.           the queue, and any number is accepted when
+R-1     high     Block number 0 after 65,535, or a job after    Numbers compare by signed 16-bit difference,  top-wrapped-number-sim
+                 8 s of idle uplink, is INVALID under an        order is checked only against jobs still in   (wrap); the idle case is
+                 unsigned or plain signed comparison.           the queue, and any number is accepted when    not yet tested
                                                                 the queue is empty.
-R-2     high     A user with all-zero estimates gets zero       CRC register starts at 0xffff, and a user     planned: top-zero-user
+R-2     high     A user with all-zero estimates gets zero       CRC register starts at 0xffff, and a user     top-zero-gain-user-sim
                  LLRs, decodes to all zeros, and an all-zero    whose gain is zero always fails its check.
                  CRC field passes a zero-initialized CRC.
-R-3     high     A flipped bit in a start beat's number makes   An 8-bit check of the number in tuser. A      planned: top-bad-check
+R-3     high     A flipped bit in a start beat's number makes   An 8-bit check of the number in tuser. A      fft-sim (bad check)
                  the framer fail every later job until the      start beat that fails it is not a start
                  corrupted number comes round.                  beat, so only that job is missing.
-R-4     high     Job 10 uses antennas 0 to 2 and job 11 all     Each framer serves the oldest announced job   planned: top-unused-port
+R-4     high     Job 10 uses antennas 0 to 2 and job 11 all     Each framer serves the oldest announced job   fft-sim (unused ports)
                  four. Block 11 arrives on antenna 3 while      it has not finished, independently of the
                  job 10 is still receiving elsewhere and is     other ports.
                  discarded, so job 11 ends MISSING.
-R-5     medium   A block arrives with no job queued. Holding    A framer with no job discards whole blocks    planned: top-no-job
+R-5     medium   A block arrives with no job queued. Holding    A framer with no job discards whole blocks    top-unqueued-block-sim
                  it stalls a live radio, discarding it is not   without backpressure. A job must be pushed
                  specified.                                     before its block's first start beat.
 ======= ======== ============================================== ============================================= =========================

@@ -41,6 +41,8 @@ Features not yet built
 - The refusal of writes to permutation banks and trellis tables in use, the rebuild of a permutation
   bank direction damaged by a parity error, and the interrupt are built but no committed test
   covers them yet.
+- The rule that any block number is accepted when the queue is empty, so a job after a long idle
+  period is not INVALID, is built in ``pfd_ctl`` but has no top-level test yet.
 - Tests of reset alone on every port with an access in the first cycle after reset are only
   partly written (``top-wrapped-number-sim`` checks the first AXI4-Lite read after reset).
 

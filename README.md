@@ -67,14 +67,17 @@ What runs today, bit-exact against the bit-true model in both simulators:
 The test command is
 
 ```
-make lint test elab
+make lint test elab mutants
 ```
 
 `make lint` runs Verilator and slang on each unit and on the whole design, `make test` runs the
-unit and top-level testbenches in both simulators and the model self-checks, and `make elab`
-reads the whole design in synthesis and refuses latches, combinational loops and undriven or
-multiply driven nets. `make synth`, `make formal`, `make coverage`, `make mutants` and `make ber`
-run outside that command. The models need Python 3 with numpy and scipy.
+unit and top-level testbenches in both simulators, the model self-checks and a short BER
+comparison, `make elab` reads the whole design in synthesis and refuses latches, combinational
+loops and undriven or multiply driven nets, and `make mutants` applies the deliberate one-line
+faults of `dv/mutants/mutants.tsv` to copies of the tree for the units listed in
+`dv/mutants/enabled_units.txt` and requires the named test to catch each one. `make synth`,
+`make ber`, `make formal` and `make coverage` run outside that command. The models need Python 3
+with numpy and scipy.
 
 ## Results
 
