@@ -60,3 +60,9 @@ Weaknesses
 - ``pfd_ilv`` keeps its 720 Kbit of permutation tables in 256 ``fakeram_512x8`` macros with 11 of
   16 bits used, one entry per word so that a rebuild writes single entries.
 - ``rtl/slv/pfd_slv_ldl.v`` is about 800 lines, past the 600-line guide for one module.
+- Mutants of ``pfd_ctl``, ``pfd_ilv`` and ``pfd_sch`` are not yet in CI, because rows of theirs
+  survive their tests (``dv/mutants/mutants.tsv``). M02 (``pfd_ctl``) widens a zero extension and
+  looks equivalent, but no equivalence proof has been run. M08 (16-QAM addressing) and M09 and M30
+  (parity) in ``pfd_ilv`` wait for the 16-QAM and parity tests. In ``pfd_sch``, M18 and M25 change
+  reset values of registers that are written before they are read, and M14 changes the count of
+  written words behind which the pass reads, which no test makes the pass catch up with.

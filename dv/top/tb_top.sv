@@ -333,6 +333,8 @@ module tb_top;
   int block_end[int];
   int last_activity = 0;
   bit aligned_blocks = 1'b0;
+  int block_period = 0;
+  int period_origin = -1;
   int est_done_job = -1;
 
   task automatic load_jobs();
@@ -536,11 +538,16 @@ module tb_top;
 
   // with aligned blocks, an antenna block starts only when the previous job's estimates are in,
   // as a radio and an estimator that deliver one block per period would
+  // with a block period, job j's blocks start no earlier than j periods after the first start
   function automatic bit block_may_start(input int port, input logic [57:0] beat);
     int job;
-    if (!aligned_blocks || port == EstPort || !beat[1]) return 1'b1;
-    if (!job_of_number.exists(int'(beat[17:2]))) return 1'b1;
+    if (!beat[1] || !job_of_number.exists(int'(beat[17:2]))) return 1'b1;
     job = job_of_number[int'(beat[17:2])];
+    if (block_period > 0) begin
+      if (period_origin < 0) period_origin = cycle;
+      if (cycle < period_origin + job * block_period) return 1'b0;
+    end
+    if (!aligned_blocks || port == EstPort) return 1'b1;
     return job == 0 || est_done_job >= job - 1;
   endfunction
 
@@ -1216,6 +1223,7 @@ module tb_top;
     register_checks = $test$plusargs("register_checks");
     trace_axil = $test$plusargs("trace_axil");
     aligned_blocks = $test$plusargs("aligned_blocks");
+    void'($value$plusargs("block_period=%d", block_period));
     case_name = vector_dir;
     for (int index = case_name.len() - 1; index >= 0; index--) begin
       if (case_name[index] == "/") begin
@@ -1250,6 +1258,7 @@ module tb_top;
     options = "";
     if (stray_block) options = {options, ", a block with no job first"};
     if (aligned_blocks) options = {options, ", antenna blocks aligned to the estimates"};
+    if (block_period > 0) options = {options, $sformatf(", one block every %0d cycles", block_period)};
     if (reset_after_bits > 0) begin
       options = {options, $sformatf(", reset after %0d bit beats", reset_after_bits)};
     end
