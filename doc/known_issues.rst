@@ -19,7 +19,7 @@ Missed targets
   extrinsic value, against the 64 cycles the schedule allows per block (unit test ``dec-sim``).
   The 8-iteration and 5-iteration cycle targets are still met (see the README).
 - Timing. ``make synth`` meets 3.0 ns at the slow corner only by the synthesis tool's estimate of
-  the layout, with 2 ps to spare. Before repair, the worst path is the write data of the
+  the layout, with 9 ps to spare. Before repair, the worst path is the write data of the
   permutation bank build in ``pfd_ilv``, one adder driving 64 macro pins (-7.8 ns with ideal
   wires and no buffers). No layout has been run.
 - Line and branch coverage has not been measured on the whole design, and ``make coverage`` is

@@ -76,9 +76,16 @@ module pfd_sch_checker (
     end
   end
 
+  // a reset that starts low has no edge in a two-state start, so it takes hold at the first clock edge
+  bit clocked = 1'b0;
+
+  always @(posedge clk) begin
+    clocked <= 1'b1;
+  end
+
   // reset
   ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axis_est_tready)
+  assert property (@(posedge clk) clocked && !rst_n |-> !s_axis_est_tready)
   else $error("%m: estimates port ready in reset");
 
   known_controls :

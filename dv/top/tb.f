@@ -2,6 +2,7 @@
 -f rtl/macros_sim.f
 -f dv/checkers/common_checkers.f
 dv/checkers/pfd_ctl_checker.sv
+dv/checkers/pfd_sch_checker.sv
 dv/top/pfd_top_checker.sv
 dv/top/tb_top_taps.sv
 dv/top/tb_top.sv

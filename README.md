@@ -88,7 +88,7 @@ with numpy and scipy.
 | last input beat to status record of each of three 8-user, 8-iteration blocks 72,500 cycles apart (5 MBd, 64-symbol prefix) | 70,000 cycles | 66,198 to 66,205 cycles | `make test-top-real-time-sim` |
 | Eb/N0 at BER 1e-3, 5-tap channel, 6 users, 4 antennas: floating point / bit-true | gap at most 0.5 dB | -0.47 dB / -0.46 dB | `make ber` |
 | Eb/N0 at BER 1e-3, SUI-5, 2 users, 2 antennas: floating point / bit-true | gap at most 0.5 dB | 5.54 dB / 5.53 dB | `make ber` |
-| synthesis at 3.0 ns, slow corner, with the fakeram macros | no negative slack | met by the layout estimate with 2 ps to spare, 1,309,365 cells, 166,409 registers, 491,334 um2 | `make synth` |
+| synthesis at 3.0 ns, slow corner, with the fakeram macros | no negative slack | met by the layout estimate with 9 ps to spare, 1,309,647 cells, 166,407 registers, 491,433 um2 | `make synth` |
 
 The BER figures count Eb per payload bit and receive antenna over 200 to 400 blocks per point
 (`dv/ber/README.rst`). Synthesis was run once on the design as committed here and no layout has
