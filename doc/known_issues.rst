@@ -53,8 +53,6 @@ Weaknesses
   concentrated on a few bins saturates, and every saturated output is counted in CNT_SAT.
 - Status word 3 counts from the last input beat with a fixed lag of 5 cycles between that beat and
   ``fft_rx_done``. A change to the framers' latency shifts it.
-- The bound checker of ``pfd_sch`` is not in the top-level testbench, because its reset property
-  fires at the first clock edge when the simulation starts from random values.
 - ``pfd_dec`` is about 404,000 cells, 45% of it in its six add-compare-select units, and its
   hard-decision buffers sit in flops (96 words, under the 4,096-bit macro threshold).
 - ``pfd_ilv`` keeps its 720 Kbit of permutation tables in 256 ``fakeram_512x8`` macros with 11 of
