@@ -13,6 +13,7 @@ include syn/libs.mk
 TESTS :=
 COVERAGE_TESTS :=
 include $(wildcard dv/model/test.mk dv/unit/*/test.mk dv/top/test.mk dv/ber/ber.mk)
+include formal/formal.mk
 
 .PHONY: help lint test elab synth formal coverage mutants clean
 
@@ -73,9 +74,6 @@ synth:
 	@test -f $(SYNTH_FILELIST) || { echo "synth: $(SYNTH_FILELIST) is missing" >&2; exit 1; }
 	@mkdir -p $(SYNTH_DIR)
 	$(SYNTH) 2>&1 | tee $(SYNTH_DIR)/synth.log
-
-formal:
-	@echo "formal: no proofs defined yet" >&2; exit 1
 
 mutants:
 	@dv/mutants/run.sh --enabled

@@ -39,9 +39,9 @@ DR-8    high     The first user streams into the inverse        The combiner rec
 DR-9    medium   The pass reads a user's spectrum behind the    Port maps of R, Vbar and the time-domain      top-target-eight-iterations-sim
                  forward engine; with one sample per word on    soft symbols give reader and writer full
                  one-port macros the reader gets no slot.       rate (see the microarchitecture).
-R-1     high     Block number 0 after 65,535, or a job after    Numbers compare by signed 16-bit difference,  top-wrapped-number-sim
-                 8 s of idle uplink, is INVALID under an        order is checked only against jobs still in   (wrap); the idle case is
-                 unsigned or plain signed comparison.           the queue, and any number is accepted when    not yet tested
+R-1     high     Block number 0 after 65,535, or a job after    Numbers compare by signed 16-bit difference,  top-wrapped-number-sim,
+                 8 s of idle uplink, is INVALID under an        order is checked only against jobs still in   top-idle-gap-sim
+                 unsigned or plain signed comparison.           the queue, and any number is accepted when
                                                                 the queue is empty.
 R-2     high     A user with all-zero estimates gets zero       CRC register starts at 0xffff, and a user     top-zero-gain-user-sim
                  LLRs, decodes to all zeros, and an all-zero    whose gain is zero always fails its check.

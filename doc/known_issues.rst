@@ -25,6 +25,11 @@ Missed targets
 - Line and branch coverage has not been measured on the whole design, and ``make coverage`` is
   not part of CI yet.
 
+- ``make formal`` fails on ``pfd_ctl_queue``: with the queue full and the status port stalled,
+  aborting every untaken job but one lets the take pointer lap the queue and stop on a taken
+  entry, so a job pushed afterwards into the first entry is never offered to ``pfd_sch``, never
+  retires, and blocks every later status record. This is a hang that a release must not have.
+
 Features not yet built
 ----------------------
 
@@ -37,12 +42,11 @@ Features not yet built
 - A parity error sets the job's status to PARITY but its packets are still sent.
 - Neither transform engine nor ``pfd_ilv`` can be flushed. A stream cut short would misalign them,
   so abort will need a flush or must let every started transform and time pass finish.
-- Proofs (``make formal``), layout (``make pnr``), equivalence checks and the gate-level test.
+- Layout (``make pnr``), equivalence checks and the gate-level test. Proofs (``make formal``) run
+  outside CI, and the completion-time bound is checked in simulation only (``formal/README.rst``).
 - The refusal of writes to permutation banks and trellis tables in use, the rebuild of a permutation
   bank direction damaged by a parity error, and the interrupt are built but no committed test
   covers them yet.
-- The rule that any block number is accepted when the queue is empty, so a job after a long idle
-  period is not INVALID, is built in ``pfd_ctl`` but has no top-level test yet.
 - Tests of reset alone on every port with an access in the first cycle after reset are only
   partly written (``top-wrapped-number-sim`` checks the first AXI4-Lite read after reset).
 

@@ -334,6 +334,7 @@ module tb_top;
   int last_activity = 0;
   bit aligned_blocks = 1'b0;
   int block_period = 0;
+  bit push_after_record = 1'b0;
   int period_origin = -1;
   int est_done_job = -1;
 
@@ -787,6 +788,7 @@ module tb_top;
 
   // MAC: the register sequence of the vectors, with table checks
   int pushes = 0;
+  int records_got = 0;
 
   task automatic play_registers();
     logic [31:0] data;
@@ -799,6 +801,10 @@ module tb_top;
       if (register_kind[line] == 8'd0) begin
         if (register_address[line] == AddrPush && pushes == 0 && stray_block) begin
           send_unqueued_block(16'(job_number[0]));
+        end
+        // with an empty queue at every push, a job may carry any block number
+        if (register_address[line] == AddrPush && push_after_record) begin
+          while (records_got < pushes) @(negedge clk);
         end
         write_expect(register_address[line], register_data[line], 4'hf, RespOkay);
         case (register_address[line])
@@ -851,7 +857,6 @@ module tb_top;
   int packet_last_iterations = 0;
   int job_packets_got[MaxJobs];
   int job_last_bits[MaxJobs];
-  int records_got = 0;
   int status_word = 0;
   bit status_valid_noted = 1'b0;
   int status_first_valid[MaxJobs];
@@ -1224,6 +1229,7 @@ module tb_top;
     trace_axil = $test$plusargs("trace_axil");
     aligned_blocks = $test$plusargs("aligned_blocks");
     void'($value$plusargs("block_period=%d", block_period));
+    push_after_record = $test$plusargs("push_after_record");
     case_name = vector_dir;
     for (int index = case_name.len() - 1; index >= 0; index--) begin
       if (case_name[index] == "/") begin
@@ -1259,6 +1265,7 @@ module tb_top;
     if (stray_block) options = {options, ", a block with no job first"};
     if (aligned_blocks) options = {options, ", antenna blocks aligned to the estimates"};
     if (block_period > 0) options = {options, $sformatf(", one block every %0d cycles", block_period)};
+    if (push_after_record) options = {options, ", each push after the previous job's record"};
     if (reset_after_bits > 0) begin
       options = {options, $sformatf(", reset after %0d bit beats", reset_after_bits)};
     end
@@ -1287,7 +1294,15 @@ module tb_top;
 
       // MAC: registers, tables and jobs, then the blocks
       write_expect(AddrIrqEnable, 32'd1, 4'hf, RespOkay);
-      play_registers();
+      if (push_after_record) begin
+        // later pushes wait for records, so the blocks start with the first push
+        fork
+          play_registers();
+        join_none
+        wait (pushes > 0);
+      end else begin
+        play_registers();
+      end
       for (int job = 0; job < job_count; job++) begin
         if (job_inject[job] == "abort") begin
           fork

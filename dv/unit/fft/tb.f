@@ -8,4 +8,5 @@ dv/unit/fft/pfd_fft_feed_checker.sv
 dv/unit/fft/pfd_fft_binder_checker.sv
 dv/unit/fft/pfd_fft_slots_checker.sv
 dv/unit/fft/pfd_fft_checker.sv
+dv/checkers/pfd_formal_props.sv
 dv/unit/fft/tb_fft.sv

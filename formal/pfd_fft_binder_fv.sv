@@ -1,0 +1,271 @@
+module pfd_fft_binder_fv (
+    input logic clk,
+    input logic rst_n,
+    input logic bind_valid,
+    input logic bind_slot,
+    input logic [15:0] bind_block,
+    input logic [3:0] bind_mask,
+    input logic [7:0] bind_prefix,
+    input logic release_valid,
+    input logic release_slot,
+    input logic [3:0] done,
+    input logic [7:0] done_code,
+    input logic [63:0] done_peak
+);
+
+  `include "pfd_defs.vh"
+
+  localparam int Ports = PFD_NA;
+  localparam int ReportLatency = 3;
+  localparam logic [1:0] CodeMalformed = 2'd1;
+  localparam logic [1:0] CodeMissing = 2'd2;
+
+  // the first step is in reset, later resets may come at any step
+  logic first_step = 1'b1;
+
+  always @(posedge clk) begin
+    first_step <= 1'b0;
+  end
+
+  always @* begin
+    if (first_step) begin
+      assume (!rst_n);
+    end
+  end
+
+  // unit under proof
+  logic [            Ports-1:0] job_valid;
+  logic [Ports*PFD_BLOCK_W-1:0] job_block;
+  logic [          Ports*8-1:0] job_prefix;
+  logic [            Ports-1:0] job_slot;
+  logic [            Ports-1:0] job_slot_free;
+  logic                         rx_done;
+  logic                         rx_slot;
+  logic [                  3:0] rx_code;
+  logic [                  3:0] rx_shift;
+
+  pfd_fft_binder u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .bind_valid   (bind_valid),
+      .bind_slot    (bind_slot),
+      .bind_block   (bind_block),
+      .bind_mask    (bind_mask),
+      .bind_prefix  (bind_prefix),
+      .release_valid(release_valid),
+      .release_slot (release_slot),
+      .done         (done),
+      .done_code    (done_code),
+      .done_peak    (done_peak),
+      .job_valid    (job_valid),
+      .job_block    (job_block),
+      .job_prefix   (job_prefix),
+      .job_slot     (job_slot),
+      .job_slot_free(job_slot_free),
+      .rx_done      (rx_done),
+      .rx_slot      (rx_slot),
+      .rx_code      (rx_code),
+      .rx_shift     (rx_shift)
+  );
+
+  // reference list of live jobs, from announcement to slot release, oldest first
+  localparam int Live = 4;
+  localparam int PositionWidth = 2;
+
+  logic [              2:0] live_count;
+  logic [         Live-1:0] reported;
+  logic [         Live-1:0] slot;
+  logic [             15:0] block           [Live];
+  logic [              7:0] prefix          [Live];
+  logic [        Ports-1:0] finished        [Live];
+  logic [        Ports-1:0] malformed       [Live];
+  logic [        Ports-1:0] missing         [Live];
+  logic [              1:0] report_wait;
+
+  // reports leave in order, so the reported jobs are the oldest ones
+  logic [              2:0] reported_count;
+  logic [PositionWidth-1:0] report_position;
+  logic                     report_due;
+  logic [              3:0] code_expected;
+
+  always @* begin
+    reported_count = '0;
+    for (int position = 0; position < Live; position++) begin
+      reported_count = reported_count + 3'(3'(position) < live_count && reported[position]);
+    end
+  end
+
+  assign report_position = PositionWidth'(reported_count);
+  assign report_due = reported_count < live_count && finished[report_position] == {Ports{1'b1}};
+  assign code_expected = |malformed[report_position] ? 4'(PFD_ST_MALFORMED) :
+      |missing[report_position] ? 4'(PFD_ST_MISSING) : 4'(PFD_ST_OK);
+
+  // a release frees the oldest reported job on that slot
+  logic                     release_here;
+  logic [PositionWidth-1:0] release_position;
+
+  always @* begin
+    release_here = 1'b0;
+    release_position = '0;
+    for (int position = Live - 1; position >= 0; position--) begin
+      if (release_valid && 3'(position) < reported_count && slot[position] == release_slot) begin
+        release_here = 1'b1;
+        release_position = PositionWidth'(position);
+      end
+    end
+  end
+
+  // each port serves the oldest live job it has not finished, and may capture only into a slot that
+  // no older live job holds
+  logic [        Ports-1:0] serve_any;
+  logic [PositionWidth-1:0] served        [Ports];
+  logic [        Ports-1:0] free_expected;
+
+  always @* begin
+    for (int port = 0; port < Ports; port++) begin
+      serve_any[port] = 1'b0;
+      served[port] = '0;
+      for (int position = Live - 1; position >= 0; position--) begin
+        if (3'(position) < live_count && !finished[position][port]) begin
+          serve_any[port] = 1'b1;
+          served[port] = PositionWidth'(position);
+        end
+      end
+      free_expected[port] = 1'b1;
+      for (int position = 0; position < Live; position++) begin
+        if (PositionWidth'(position) < served[port] && slot[position] == slot[served[port]]) begin
+          free_expected[port] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // pfd_sch keeps at most two announced jobs unreported and four with slots, and it releases a slot
+  // only after a report on it. A framer finishes only the job it serves.
+  always @* begin
+    if (rst_n) begin
+      assume (!bind_valid || (live_count - reported_count <= 3'd1 &&
+          (live_count < 3'(Live) || release_here)));
+      assume (!release_valid || release_here);
+      assume ((done & ~job_valid) == '0);
+    end
+  end
+
+  // next list after the results, the report, a release (younger jobs move up) and an announcement
+  logic [      2:0] count_next;
+  logic [ Live-1:0] reported_next;
+  logic [ Live-1:0] slot_next;
+  logic [     15:0] block_next    [Live];
+  logic [      7:0] prefix_next   [Live];
+  logic [Ports-1:0] finished_next [Live];
+  logic [Ports-1:0] malformed_next[Live];
+  logic [Ports-1:0] missing_next  [Live];
+
+  always @* begin
+    count_next     = live_count;
+    reported_next  = reported;
+    slot_next      = slot;
+    block_next     = block;
+    prefix_next    = prefix;
+    finished_next  = finished;
+    malformed_next = malformed;
+    missing_next   = missing;
+    for (int port = 0; port < Ports; port++) begin
+      if (done[port]) begin
+        finished_next[served[port]][port]  = 1'b1;
+        malformed_next[served[port]][port] = done_code[2*port+:2] == CodeMalformed;
+        missing_next[served[port]][port]   = done_code[2*port+:2] == CodeMissing;
+      end
+    end
+    if (rx_done) begin
+      reported_next[report_position] = 1'b1;
+    end
+    if (release_here) begin
+      for (int position = 0; position < Live - 1; position++) begin
+        if (PositionWidth'(position) >= release_position) begin
+          reported_next[position]  = reported_next[position+1];
+          slot_next[position]      = slot_next[position+1];
+          block_next[position]     = block_next[position+1];
+          prefix_next[position]    = prefix_next[position+1];
+          finished_next[position]  = finished_next[position+1];
+          malformed_next[position] = malformed_next[position+1];
+          missing_next[position]   = missing_next[position+1];
+        end
+      end
+      count_next = count_next - 1'b1;
+    end
+    if (bind_valid) begin
+      reported_next[PositionWidth'(count_next)]  = 1'b0;
+      slot_next[PositionWidth'(count_next)]      = bind_slot;
+      block_next[PositionWidth'(count_next)]     = bind_block;
+      prefix_next[PositionWidth'(count_next)]    = bind_prefix;
+      finished_next[PositionWidth'(count_next)]  = ~bind_mask;
+      malformed_next[PositionWidth'(count_next)] = '0;
+      missing_next[PositionWidth'(count_next)]   = '0;
+      count_next                                 = count_next + 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_count  <= '0;
+      reported    <= '0;
+      slot        <= '0;
+      report_wait <= '0;
+      for (int position = 0; position < Live; position++) begin
+        block[position]     <= '0;
+        prefix[position]    <= '0;
+        finished[position]  <= '0;
+        malformed[position] <= '0;
+        missing[position]   <= '0;
+      end
+    end else begin
+      live_count  <= count_next;
+      reported    <= reported_next;
+      slot        <= slot_next;
+      block       <= block_next;
+      prefix      <= prefix_next;
+      finished    <= finished_next;
+      malformed   <= malformed_next;
+      missing     <= missing_next;
+      report_wait <= (report_due && !rx_done) ? report_wait + 1'b1 : 2'd0;
+    end
+  end
+
+  // every port is offered the oldest job it has not finished, and its slot only when no older live
+  // job holds it
+  for (genvar port = 0; port < Ports; port++) begin : g_port
+    always @* begin
+      if (rst_n) begin
+        oldest_job_served : assert (job_valid[port] == serve_any[port]);
+        served_job_fields :
+        assert (!job_valid[port] ||
+            (job_block[port*PFD_BLOCK_W+:PFD_BLOCK_W] == block[served[port]] &&
+             job_prefix[port*8+:8] == prefix[served[port]] && job_slot[port] == slot[served[port]]));
+        slot_exclusive : assert (!(job_valid[port] && job_slot_free[port]) || free_expected[port]);
+        slot_offered : assert (!job_valid[port] || job_slot_free[port] || !free_expected[port]);
+      end
+    end
+  end
+
+  // every announced job is reported once, in order, within the report latency of its last port
+  always @* begin
+    if (rst_n) begin
+      report_of_complete_job : assert (!rx_done || report_due);
+      report_fields :
+      assert (!rx_done || (rx_slot == slot[report_position] && rx_code == code_expected));
+      report_in_time : assert (report_wait < 2'(ReportLatency) || rx_done);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cover (rx_done && rx_code == 4'(PFD_ST_OK) && live_count == 3'd4);
+      cover (release_here && release_position != '0);
+      cover (rx_done && rx_code == 4'(PFD_ST_MISSING));
+      cover (job_valid[0] && !job_slot_free[0] && reported[0]);
+      cover (release_valid && bind_valid);
+    end
+  end
+
+endmodule

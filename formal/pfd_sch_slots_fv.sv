@@ -1,0 +1,481 @@
+module pfd_sch_slots_fv (
+    input logic clk,
+    input logic rst_n,
+    input logic ctl_enable,
+    input logic s_axis_est_tvalid,
+    input logic [23:0] s_axis_est_tdata,
+    input logic [24:0] s_axis_est_tuser,
+    input logic s_axis_est_tlast,
+    input logic ctl_job_valid,
+    input logic [116:0] ctl_job_desc,
+    input logic fft_rx_done,
+    input logic fft_rx_slot,
+    input logic [3:0] fft_rx_code,
+    input logic [3:0] fft_rx_shift,
+    input logic est_rd_en,
+    input logic est_rd_slot,
+    input logic [9:0] est_rd_addr,
+    input logic head_slot_release,
+    input logic head_finish,
+    input logic [3:0] finish_code,
+    input logic [7:0] finish_crc,
+    input logic [31:0] finish_iters,
+    input logic [15:0] finish_pivots
+);
+
+  `include "pfd_defs.vh"
+
+  localparam int Bound = 4;
+  localparam int Taken = PFD_QUEUE_DEPTH;
+  localparam int PositionWidth = 2;
+  localparam logic [3:0] CodeInvalid = 4'(PFD_ST_INVALID);
+
+  // the first step is in reset, later resets may come at any step
+  logic first_step = 1'b1;
+
+  always @(posedge clk) begin
+    first_step <= 1'b0;
+  end
+
+  always @* begin
+    if (first_step) begin
+      assume (!rst_n);
+    end
+  end
+
+  // units under proof, connected as in pfd_sch
+  logic                   s_axis_est_tready;
+  logic                   est_job_valid;
+  logic [PFD_BLOCK_W-1:0] est_job_block;
+  logic [            1:0] est_slot_free;
+  logic                   est_take;
+  logic                   est_take_slot;
+  logic                   est_done;
+  logic [            3:0] est_code;
+  logic [PFD_H_BUS_W-1:0] est_rd_h;
+  logic [ 2*PFD_N0_W-1:0] slot_n0;
+  logic [ 2*PFD_EH_W-1:0] slot_eh;
+  logic                   est_perr;
+
+  pfd_sch_estfrm u_estfrm (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctl_enable       (ctl_enable),
+      .s_axis_est_tvalid(s_axis_est_tvalid),
+      .s_axis_est_tready(s_axis_est_tready),
+      .s_axis_est_tdata (s_axis_est_tdata),
+      .s_axis_est_tuser (s_axis_est_tuser),
+      .s_axis_est_tlast (s_axis_est_tlast),
+      .job_valid        (est_job_valid),
+      .job_block        (est_job_block),
+      .slot_free        (est_slot_free),
+      .est_take         (est_take),
+      .est_take_slot    (est_take_slot),
+      .est_done         (est_done),
+      .est_code         (est_code),
+      .rd_en            (est_rd_en),
+      .rd_slot          (est_rd_slot),
+      .rd_addr          (est_rd_addr),
+      .rd_h             (est_rd_h),
+      .slot_n0          (slot_n0),
+      .slot_eh          (slot_eh),
+      .perr             (est_perr)
+  );
+
+  logic                   sch_job_take;
+  logic                   sch_bind_valid;
+  logic                   sch_bind_slot;
+  logic [PFD_BLOCK_W-1:0] sch_bind_block;
+  logic [     PFD_NA-1:0] sch_bind_mask;
+  logic [            7:0] sch_bind_prefix;
+  logic                   head_valid;
+  logic                   head_ready;
+  logic [            3:0] head_code;
+  logic [ PFD_DESC_W-1:0] head_desc;
+  logic                   head_sslot;
+  logic                   head_eslot;
+  logic [            3:0] head_shift;
+  logic                   head_retired;
+  logic                   sch_retire_valid;
+  logic [            3:0] sch_retire_code;
+  logic [     PFD_NU-1:0] sch_retire_crc;
+  logic [           31:0] sch_retire_iters;
+  logic [           15:0] sch_retire_pivots;
+  logic [           31:0] sch_retire_cycles;
+  logic                   sch_slot_release;
+  logic                   sch_slot_release_slot;
+  logic                   busy_rx;
+
+  pfd_sch_jobs u_jobs (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .ctl_job_valid        (ctl_job_valid),
+      .ctl_job_desc         (ctl_job_desc),
+      .sch_job_take         (sch_job_take),
+      .sch_bind_valid       (sch_bind_valid),
+      .sch_bind_slot        (sch_bind_slot),
+      .sch_bind_block       (sch_bind_block),
+      .sch_bind_mask        (sch_bind_mask),
+      .sch_bind_prefix      (sch_bind_prefix),
+      .est_job_valid        (est_job_valid),
+      .est_job_block        (est_job_block),
+      .est_slot_free        (est_slot_free),
+      .est_take             (est_take),
+      .est_take_slot        (est_take_slot),
+      .est_done             (est_done),
+      .est_code             (est_code),
+      .fft_rx_done          (fft_rx_done),
+      .fft_rx_slot          (fft_rx_slot),
+      .fft_rx_code          (fft_rx_code),
+      .fft_rx_shift         (fft_rx_shift),
+      .head_valid           (head_valid),
+      .head_ready           (head_ready),
+      .head_code            (head_code),
+      .head_desc            (head_desc),
+      .head_sslot           (head_sslot),
+      .head_eslot           (head_eslot),
+      .head_shift           (head_shift),
+      .head_slot_release    (head_slot_release),
+      .head_finish          (head_finish),
+      .finish_code          (finish_code),
+      .finish_crc           (finish_crc),
+      .finish_iters         (finish_iters),
+      .finish_pivots        (finish_pivots),
+      .head_retired         (head_retired),
+      .sch_retire_valid     (sch_retire_valid),
+      .sch_retire_code      (sch_retire_code),
+      .sch_retire_crc       (sch_retire_crc),
+      .sch_retire_iters     (sch_retire_iters),
+      .sch_retire_pivots    (sch_retire_pivots),
+      .sch_retire_cycles    (sch_retire_cycles),
+      .sch_slot_release     (sch_slot_release),
+      .sch_slot_release_slot(sch_slot_release_slot),
+      .busy_rx              (busy_rx)
+  );
+
+  // reference lists of the taken jobs and of the bound ones among them, oldest first
+  logic [        Taken-1:0] taken_invalid;
+  logic [              4:0] taken_count;
+  logic [        Bound-1:0] sslot;
+  logic [        Bound-1:0] owns;
+  logic [        Bound-1:0] eslot;
+  logic [        Bound-1:0] est_reported;
+  logic [        Bound-1:0] fft_reported;
+  logic [        Bound-1:0] released;
+  logic [        Bound-1:0] finished;
+  logic [              3:0] code           [Bound];
+  logic [              2:0] bound_count;
+
+  // the estimates framer and pfd_fft serve the oldest bound job they have not reported
+  logic [PositionWidth-1:0] est_position;
+  logic [PositionWidth-1:0] fft_position;
+  logic                     est_any;
+  logic                     fft_any;
+  logic [              2:0] fft_unreported;
+  logic [              2:0] sample_live;
+
+  always @* begin
+    est_any = 1'b0;
+    fft_any = 1'b0;
+    est_position = '0;
+    fft_position = '0;
+    fft_unreported = '0;
+    sample_live = '0;
+    for (int position = Bound - 1; position >= 0; position--) begin
+      if (3'(position) < bound_count && !est_reported[position]) begin
+        est_any = 1'b1;
+        est_position = PositionWidth'(position);
+      end
+      if (3'(position) < bound_count && !fft_reported[position]) begin
+        fft_any = 1'b1;
+        fft_position = PositionWidth'(position);
+      end
+    end
+    for (int position = 0; position < Bound; position++) begin
+      fft_unreported = fft_unreported + 3'(3'(position) < bound_count && !fft_reported[position]);
+      sample_live = sample_live + 3'(3'(position) < bound_count && !released[position]);
+    end
+  end
+
+  // estimate slots owned by live jobs
+  logic [1:0] owned;
+
+  always @* begin
+    owned = 2'b00;
+    for (int position = 0; position < Bound; position++) begin
+      if (3'(position) < bound_count && owns[position]) begin
+        owned[eslot[position]] = 1'b1;
+      end
+    end
+  end
+
+  // retirement as pfd_sch_jobs decides it, the pulse leaves a cycle later
+  logic retire_now;
+  logic retire_bound_now;
+
+  assign retire_now = u_jobs.retire;
+  assign retire_bound_now = retire_now && !taken_invalid[0];
+
+  // pfd_sch_seq finishes and releases only the head job once its blocks are in, and it releases the
+  // sample slot once, no later than it finishes the job. pfd_fft reports only bound jobs.
+  always @* begin
+    if (rst_n) begin
+      assume (!head_finish || (bound_count != '0 && head_ready && !finished[0] &&
+          (released[0] || head_slot_release)));
+      assume (!head_slot_release || (bound_count != '0 && head_ready && !released[0]));
+      assume (!fft_rx_done || fft_any);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_invalid <= '0;
+      taken_count   <= '0;
+      sslot         <= '0;
+      owns          <= '0;
+      eslot         <= '0;
+      est_reported  <= '0;
+      fft_reported  <= '0;
+      released      <= '0;
+      finished      <= '0;
+      bound_count   <= '0;
+    end else begin
+      logic [Taken-1:0] invalid_next;
+      logic [      4:0] count_next;
+      logic [Bound-1:0] sslot_next;
+      logic [Bound-1:0] owns_next;
+      logic [Bound-1:0] eslot_next;
+      logic [Bound-1:0] est_next;
+      logic [Bound-1:0] fft_next;
+      logic [Bound-1:0] released_next;
+      logic [Bound-1:0] finished_next;
+      logic [      3:0] code_next     [Bound];
+      logic [      2:0] bound_next;
+
+      invalid_next  = taken_invalid;
+      count_next    = taken_count;
+      sslot_next    = sslot;
+      owns_next     = owns;
+      eslot_next    = eslot;
+      est_next      = est_reported;
+      fft_next      = fft_reported;
+      released_next = released;
+      finished_next = finished;
+      code_next     = code;
+      bound_next    = bound_count;
+
+      if (est_take) begin
+        owns_next[est_position]  = 1'b1;
+        eslot_next[est_position] = est_take_slot;
+      end
+      if (est_done) begin
+        est_next[est_position] = 1'b1;
+      end
+      if (fft_rx_done) begin
+        fft_next[fft_position] = 1'b1;
+      end
+      if (head_slot_release) begin
+        released_next[0] = 1'b1;
+      end
+      if (head_finish) begin
+        finished_next[0] = 1'b1;
+        code_next[0]     = finish_code;
+      end
+
+      // retirement takes the oldest taken job, and the oldest bound one with it
+      if (retire_now) begin
+        invalid_next = invalid_next >> 1;
+        count_next   = count_next - 1'b1;
+      end
+      if (retire_bound_now) begin
+        sslot_next    = sslot_next >> 1;
+        owns_next     = owns_next >> 1;
+        eslot_next    = eslot_next >> 1;
+        est_next      = est_next >> 1;
+        fft_next      = fft_next >> 1;
+        released_next = released_next >> 1;
+        finished_next = finished_next >> 1;
+        for (int position = 0; position < Bound - 1; position++) begin
+          code_next[position] = code_next[position+1];
+        end
+        bound_next = bound_next - 1'b1;
+      end
+
+      if (sch_job_take) begin
+        invalid_next[count_next[3:0]] = ctl_job_desc[PFD_D_INVALID];
+        count_next = count_next + 1'b1;
+        if (!ctl_job_desc[PFD_D_INVALID]) begin
+          sslot_next[PositionWidth'(bound_next)]    = u_jobs.take_slot;
+          owns_next[PositionWidth'(bound_next)]     = 1'b0;
+          est_next[PositionWidth'(bound_next)]      = 1'b0;
+          fft_next[PositionWidth'(bound_next)]      = 1'b0;
+          released_next[PositionWidth'(bound_next)] = 1'b0;
+          finished_next[PositionWidth'(bound_next)] = 1'b0;
+          bound_next                                = bound_next + 1'b1;
+        end
+      end
+
+      taken_invalid <= invalid_next;
+      taken_count   <= count_next;
+      sslot         <= sslot_next;
+      owns          <= owns_next;
+      eslot         <= eslot_next;
+      est_reported  <= est_next;
+      fft_reported  <= fft_next;
+      released      <= released_next;
+      finished      <= finished_next;
+      code          <= code_next;
+      bound_count   <= bound_next;
+    end
+  end
+
+  // what the pulses of the next cycle must carry
+  logic       retire_was;
+  logic       retire_was_invalid;
+  logic [3:0] retire_was_code;
+  logic       release_was;
+  logic       release_was_slot;
+  logic       release_was_reported;
+  logic       bind_was;
+  logic       bind_was_slot;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retire_was  <= 1'b0;
+      release_was <= 1'b0;
+      bind_was    <= 1'b0;
+    end else begin
+      retire_was           <= retire_now;
+      retire_was_invalid   <= taken_invalid[0];
+      retire_was_code      <= code[0];
+      release_was          <= head_slot_release;
+      release_was_slot     <= sslot[0];
+      release_was_reported <= fft_reported[0];
+      bind_was             <= sch_job_take && !ctl_job_desc[PFD_D_INVALID];
+      bind_was_slot        <= u_jobs.take_slot;
+    end
+  end
+
+  // an estimate slot is owned by at most one live job, and freed exactly when its owner retires
+  always @* begin
+    if (rst_n) begin
+      estimate_slot_free_to_take : assert (!est_take || !owned[est_take_slot]);
+      estimate_slot_flags : assert (est_slot_free == ~owned);
+      estimate_slot_of_head : assert (!(bound_count != '0 && owns[0]) || head_eslot == eslot[0]);
+    end
+  end
+
+  // a sample slot is announced with its job, and released once, for that job, after its report
+  always @* begin
+    if (rst_n) begin
+      sample_slot_announced :
+      assert (sch_bind_valid == bind_was && (!sch_bind_valid || sch_bind_slot == bind_was_slot));
+      sample_slot_release :
+      assert (sch_slot_release == release_was &&
+          (!sch_slot_release || (sch_slot_release_slot == release_was_slot && release_was_reported)));
+      sample_slot_of_head : assert (bound_count == '0 || head_sslot == sslot[0]);
+      announce_room : assert (!sch_bind_valid || (fft_unreported <= 3'd2 && sample_live <= 3'd4));
+    end
+  end
+
+  // every taken job retires once, in take order, an INVALID one as soon as it is the oldest and a
+  // bound one in the cycle after it has finished
+  always @* begin
+    if (rst_n) begin
+      retire_of_taken : assert (!retire_now || taken_count != '0);
+      retire_after_finish : assert (!retire_bound_now || (bound_count != '0 && finished[0]));
+      retire_without_delay :
+      assert (retire_now == (taken_count != '0 &&
+          (taken_invalid[0] || (bound_count != '0 && finished[0]))));
+      retire_pulse :
+      assert (sch_retire_valid == retire_was && (!sch_retire_valid ||
+          sch_retire_code == (retire_was_invalid ? CodeInvalid : retire_was_code)));
+      bound_jobs : assert (head_valid == (bound_count != '0) && bound_count <= 3'(Bound));
+    end
+  end
+
+  // induction strengthening, the job rings and the estimates framer follow the reference
+  logic [2:0] est_served;
+  logic [2:0] fft_served;
+  logic [4:0] taken_bound;
+  logic [1:0] owned_twice;
+
+  always @* begin
+    est_served  = est_any ? 3'(est_position) : bound_count;
+    fft_served  = fft_any ? 3'(fft_position) : bound_count;
+    taken_bound = '0;
+    for (int index = 0; index < Taken; index++) begin
+      taken_bound = taken_bound + 5'(5'(index) < taken_count && !taken_invalid[index]);
+    end
+    owned_twice = 2'b00;
+    for (int first = 0; first < Bound; first++) begin
+      for (int second = first + 1; second < Bound; second++) begin
+        if (3'(second) < bound_count && owns[first] && owns[second] &&
+            eslot[first] == eslot[second]) begin
+          owned_twice[eslot[first]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @* begin
+    if (rst_n) begin
+      rings_in_step :
+      assert (3'(u_jobs.tail_q - u_jobs.head_q) == bound_count &&
+          3'(u_jobs.est_ptr_q - u_jobs.head_q) == est_served &&
+          3'(u_jobs.fft_ptr_q - u_jobs.head_q) == fft_served &&
+          5'(u_jobs.order_tail_q - u_jobs.order_head_q) == taken_count &&
+          taken_count <= 5'(Taken) && taken_bound == 5'(bound_count));
+      finished_in_step :
+      assert (u_jobs.finished_q == (bound_count != '0 && finished[0]) &&
+          (!u_jobs.finished_q || u_jobs.finished_code_q == code[0]));
+      owners_distinct : assert (owned_twice == 2'b00);
+      head_done_after_reports :
+      assert (bound_count == '0 || !(finished[0] || released[0]) ||
+          (est_reported[0] && fft_reported[0]));
+      capture_in_step :
+      assert (u_estfrm.capture_q == (est_any && owns[est_position]) &&
+          (!u_estfrm.capture_q || eslot[est_position] == u_estfrm.slot_q));
+    end
+  end
+
+  for (genvar position = 0; position < Bound; position++) begin : g_bound
+    logic [1:0] index;
+
+    assign index = 2'(u_jobs.head_q + position);
+
+    always @* begin
+      if (rst_n && 3'(position) < bound_count) begin
+        bound_in_step :
+        assert (u_jobs.sslot_q[index] == sslot[position] &&
+            u_jobs.eslot_valid_q[index] == owns[position] &&
+            (!owns[position] || u_jobs.eslot_q[index] == eslot[position]) &&
+            u_jobs.est_done_q[index] == est_reported[position] &&
+            u_jobs.fft_done_q[index] == fft_reported[position]);
+        reports_in_order :
+        assert ((3'(position) < est_served) == est_reported[position] &&
+            (3'(position) < fft_served) == fft_reported[position] &&
+            (!owns[position] || 3'(position) <= est_served) &&
+            (position == 0 || !(finished[position] || released[position])));
+      end
+    end
+  end
+
+  for (genvar index = 0; index < Taken; index++) begin : g_taken
+    always @* begin
+      if (rst_n && 5'(index) < taken_count) begin
+        taken_in_step :
+        assert (u_jobs.order_invalid_q[4'(u_jobs.order_head_q+index)] == taken_invalid[index]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cover (retire_bound_now && owns[0] && bound_count == 3'd2);
+      cover (est_take && owned != 2'b00);
+      cover (retire_now && taken_invalid[0] && bound_count != '0);
+    end
+  end
+
+endmodule
