@@ -60,6 +60,9 @@ What runs today, bit-exact against the bit-true model in both simulators:
 - `doc/microarchitecture.rst`: units, their boundaries, the schedule and the buffers.
 - `doc/design_review.rst`: findings of the plan reviews and the tests that cover them.
 - `include/pfd_regs.h`: the register header for software.
+- `formal/README.rst`: the proofs, their depths and results.
+- `dv/model/README.rst`, `dv/top/README.rst` and `dv/ber/README.rst`: the reference models, the
+  top-level testbench and the BER comparison.
 - `tools/README.rst`: which tool runs each step, and their versions.
 
 ## Building and testing
