@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/common/pfd_rst_sync.v
 rtl/common/pfd_parity.v
+rtl/common/pfd_ram_rowmux.v
 rtl/common/pfd_ram_sp.v
 rtl/common/pfd_ram_tp.v
 rtl/common/pfd_skid.v

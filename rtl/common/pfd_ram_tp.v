@@ -214,39 +214,21 @@ module pfd_ram_tp #(
 
           assign row_words[row*PADDED_W+column*MACRO_WIDTH+:MACRO_WIDTH] = column_rdata;
         end
-
-        if (PADDED_W > WORD_W) begin : g_unused
-          wire [PADDED_W-WORD_W-1:0] unused_padding = row_words[row*PADDED_W+WORD_W+:PADDED_W-WORD_W];
-        end
       end
 
-      // output mux on the row of the last read
-      if (ROWS > 1) begin : g_mux
-        reg     [ ROW_W-1:0] read_row_q;
-        reg     [WORD_W-1:0] read_padded;
-        integer              select;
-
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            read_row_q <= {ROW_W{1'b0}};
-          end else if (rd_en) begin
-            read_row_q <= read_row;
-          end
-        end
-
-        always @* begin
-          read_padded = row_words[WORD_W-1:0];
-          for (select = 1; select < ROWS; select = select + 1) begin
-            if (read_row_q == select[ROW_W-1:0]) begin
-              read_padded = row_words[select*PADDED_W+:WORD_W];
-            end
-          end
-        end
-
-        assign read_word = read_padded;
-      end else begin : g_no_mux
-        assign read_word = row_words[WORD_W-1:0];
-      end
+      pfd_ram_rowmux #(
+          .ROWS    (ROWS),
+          .ROW_W   (ROW_W),
+          .PADDED_W(PADDED_W),
+          .WORD_W  (WORD_W)
+      ) u_rowmux (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .read     (rd_en),
+          .read_row (read_row),
+          .row_words(row_words),
+          .read_word(read_word)
+      );
     end
   endgenerate
 
