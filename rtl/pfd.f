@@ -27,6 +27,8 @@ rtl/slv/pfd_slv_pipe.v
 rtl/slv/pfd_slv_gram.v
 rtl/slv/pfd_slv_pivot.v
 rtl/slv/pfd_slv_lunit.v
+rtl/slv/pfd_slv_ldl_pivots.v
+rtl/slv/pfd_slv_ldl_columns.v
 rtl/slv/pfd_slv_ldl.v
 rtl/slv/pfd_slv_fwd_row.v
 rtl/slv/pfd_slv_diag.v

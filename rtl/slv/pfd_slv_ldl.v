@@ -18,17 +18,12 @@ module pfd_slv_ldl (
 
   localparam integer A_W = PFD_GAM_W;
   localparam integer A_BUS_W = 4 * A_W;
-  localparam integer C_W = PFD_C_W;
   localparam integer L_W = PFD_L_W;
   localparam integer D_W = PFD_GAM_W;
   localparam integer Y_W = PFD_RECIP_W;
   localparam integer EXP_W = 5;
-  localparam integer RECIP_OUT_W = Y_W + EXP_W;
   localparam integer FLOOR_W = PFD_FLOOR_W;
-  localparam integer PROD_W = C_W + L_W + 1;
-  localparam integer SUM_W = PROD_W + 2;
   localparam integer LAST = 35;
-  localparam signed [SUM_W-1:0] ROUND_DOWN = (1 << (PFD_L_FRAC - 1)) - 1;
 
   input wire clk;
   input wire rst_n;
@@ -221,8 +216,8 @@ module pfd_slv_ldl (
       .dout(a30_k7)
   );
 
-  wire [  A_W-1:0] a11_k3 = diag_k3[0+:A_W];
-  wire [  A_W-1:0] a22_k5 = diag_k5[0+:A_W];
+  wire [A_W-1:0] a11_k3 = diag_k3[0+:A_W];
+  wire [A_W-1:0] a22_k5 = diag_k5[0+:A_W];
   wire [2*A_W-1:0] a10_k2 = left_k2[0+:2*A_W];
   wire [2*A_W-1:0] a20_k2 = left_k2[2*A_W+:2*A_W];
   wire [2*A_W-1:0] a10_k3 = left_k3[0+:2*A_W];
@@ -233,572 +228,58 @@ module pfd_slv_ldl (
   wire [2*A_W-1:0] a30_k5 = lower_k5[0+:2*A_W];
   wire [2*A_W-1:0] a32_k5 = lower_k5[2*A_W+:2*A_W];
 
-  // column 0 uses the entries of A as c[i][0]
-  function [2*C_W-1:0] as_c;
-    input [2*A_W-1:0] entry;
-    begin
-      as_c = {
-        {(C_W - A_W) {entry[2*A_W-1]}},
-        entry[2*A_W-1:A_W],
-        {(C_W - A_W) {entry[A_W-1]}},
-        entry[A_W-1:0]
-      };
-    end
-  endfunction
-
-  function signed [SUM_W-1:0] scaled_entry;
-    input [A_W-1:0] entry;
-    begin
-      scaled_entry = {{(SUM_W - A_W - PFD_L_FRAC) {entry[A_W-1]}}, entry, {PFD_L_FRAC{1'b0}}};
-    end
-  endfunction
-
-  function signed [SUM_W-1:0] widened;
-    input [PROD_W-1:0] value;
-    begin
-      widened = {{(SUM_W - PROD_W) {value[PROD_W-1]}}, value};
-    end
-  endfunction
-
-  // column 0 pivot
-  reg [D_W-1:0] d0;
-  reg clamp0;
-  wire low0 = $signed(a00) < $signed({1'b0, floor_k1});
-
-  always @(posedge clk) begin
-    if (at[6]) begin
-      d0 <= low0 ? {{(D_W - FLOOR_W) {1'b0}}, floor_k1} : a00[D_W-1:0];
-      clamp0 <= low0;
-    end
-  end
-
-  // reciprocals of the four pivots
-  wire [Y_W-1:0] y0;
-  wire [Y_W-1:0] y1;
-  wire [Y_W-1:0] y2;
-  wire [Y_W-1:0] y3;
-  wire [EXP_W-1:0] e0;
-  wire [EXP_W-1:0] e1;
-  wire [EXP_W-1:0] e2;
-  wire [EXP_W-1:0] e3;
-  wire [D_W-1:0] d1;
-  wire [D_W-1:0] d2;
-  wire [D_W-1:0] d3;
+  // pivots, reciprocals and clamp count
   wire [3:1] pivot_valid;
-  wire clamp1;
-  wire clamp2;
-  wire clamp3;
+  wire [3*D_W-1:0] pivots;
+  wire [3:1] pivot_clamped;
+  wire [3*Y_W-1:0] recip_y;
+  wire [3*EXP_W-1:0] recip_e;
 
-  // the pivots run on a fixed schedule, so the reciprocal valid flags are not needed
-  /* verilator lint_off PINCONNECTEMPTY */
-  pfd_slv_recip u_recip0 (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (at[7]),
-      .in_d     (d0),
-      .out_valid(),
-      .out_y    (y0),
-      .out_e    (e0)
+  pfd_slv_ldl_pivots u_pivots (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .at           (at),
+      .a00          (a00),
+      .floor_k1     (floor_k1),
+      .ants_k8      (ants_k8),
+      .pivot_valid  (pivot_valid),
+      .pivots       (pivots),
+      .pivot_clamped(pivot_clamped),
+      .recip_y      (recip_y),
+      .recip_e      (recip_e),
+      .y_out        (y_out),
+      .e_out        (e_out),
+      .clamps       (clamps)
   );
 
-  pfd_slv_recip u_recip1 (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (pivot_valid[1]),
-      .in_d     (d1),
-      .out_valid(),
-      .out_y    (y1),
-      .out_e    (e1)
+  // columns of L
+  pfd_slv_ldl_columns u_columns (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .at           (at),
+      .a11_k3       (a11_k3),
+      .a22_k5       (a22_k5),
+      .a33_k7       (a33_k7),
+      .a10_k2       (a10_k2),
+      .a20_k2       (a20_k2),
+      .a10_k3       (a10_k3),
+      .a20_k3       (a20_k3),
+      .a30_k3       (a30_k3),
+      .a21_k3       (a21_k3),
+      .a31_k3       (a31_k3),
+      .a20_k5       (a20_k5),
+      .a30_k5       (a30_k5),
+      .a32_k5       (a32_k5),
+      .a30_k7       (a30_k7),
+      .floor_k3     (floor_k3),
+      .floor_k5     (floor_k5),
+      .floor_k7     (floor_k7),
+      .recip_y      (recip_y),
+      .recip_e      (recip_e),
+      .pivot_valid  (pivot_valid),
+      .pivots       (pivots),
+      .pivot_clamped(pivot_clamped),
+      .l_out        (l_out)
   );
-
-  pfd_slv_recip u_recip2 (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (pivot_valid[2]),
-      .in_d     (d2),
-      .out_valid(),
-      .out_y    (y2),
-      .out_e    (e2)
-  );
-
-  pfd_slv_recip u_recip3 (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (pivot_valid[3]),
-      .in_d     (d3),
-      .out_valid(),
-      .out_y    (y3),
-      .out_e    (e3)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // column 0 factors l10, l20 and l30 at offsets 10 to 12
-  wire [3*2*L_W-1:0] l_col0;
-  wire [  2*A_W-1:0] col0_operand = at[10] ? a10_k2 : (at[11] ? a20_k2 : a30_k3);
-
-  pfd_slv_lunit #(
-      .ENTRIES(3)
-  ) u_lunit0 (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_valid(at[10] | at[11] | at[12]),
-      .in_entry({at[12], at[11]}),
-      .c       (as_c(col0_operand)),
-      .y       (y0),
-      .e       (e0),
-      .l       (l_col0)
-  );
-
-  wire [2*L_W-1:0] l10_hold = l_col0[0+:2*L_W];
-
-  // column 1 pivot from offset 12
-  pfd_slv_pivot #(
-      .TERMS(1)
-  ) u_pivot1 (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (at[12]),
-      .c        (as_c(a10_k3)),
-      .l        (l10_hold),
-      .a        (a11_k3),
-      .floor    (floor_k3),
-      .out_valid(pivot_valid[1]),
-      .d        (d1),
-      .clamped  (clamp1)
-  );
-
-  // column 1 update of c21 and c31 from A20 and A30 against l10
-  wire [2*C_W-1:0] c1_operand = as_c(at[12] ? a20_k3 : a30_k3);
-  wire signed [C_W-1:0] c1_re = c1_operand[C_W-1:0];
-  wire signed [C_W-1:0] c1_im = c1_operand[2*C_W-1:C_W];
-  wire signed [L_W-1:0] l10_re = l10_hold[L_W-1:0];
-  wire signed [L_W-1:0] l10_im = l10_hold[2*L_W-1:L_W];
-  reg signed [PROD_W-1:0] c1_prod_re;
-  reg signed [PROD_W-1:0] c1_prod_im;
-
-  always @(posedge clk) begin
-    if (at[12] | at[13]) begin
-      c1_prod_re <= c1_re * l10_re + c1_im * l10_im;
-      c1_prod_im <= c1_im * l10_re - c1_re * l10_im;
-    end
-  end
-
-  // base - rshr(sum, 12) in one adder, as base * 2^12 - sum + 2^11 - 1 followed by a floor shift
-  wire [2*A_W-1:0] c1_base = at[13] ? a21_k3 : a31_k3;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [SUM_W-1:0] c1_total_re = scaled_entry(
-      c1_base[A_W-1:0]
-  ) - widened(
-      c1_prod_re
-  ) + ROUND_DOWN;
-  wire signed [SUM_W-1:0] c1_total_im = scaled_entry(
-      c1_base[2*A_W-1:A_W]
-  ) - widened(
-      c1_prod_im
-  ) + ROUND_DOWN;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [C_W-1:0] c1_new_re;
-  wire [C_W-1:0] c1_new_im;
-
-  pfd_slv_sat #(
-      .IN_W (SUM_W - PFD_L_FRAC),
-      .OUT_W(C_W)
-  ) u_c1_sat_re (
-      .din (c1_total_re[SUM_W-1:PFD_L_FRAC]),
-      .dout(c1_new_re)
-  );
-
-  pfd_slv_sat #(
-      .IN_W (SUM_W - PFD_L_FRAC),
-      .OUT_W(C_W)
-  ) u_c1_sat_im (
-      .din (c1_total_im[SUM_W-1:PFD_L_FRAC]),
-      .dout(c1_new_im)
-  );
-
-  reg [2*C_W-1:0] c21_hold;
-  reg [2*C_W-1:0] c31_hold;
-
-  always @(posedge clk) begin
-    if (at[13]) c21_hold <= {c1_new_im, c1_new_re};
-    if (at[14]) c31_hold <= {c1_new_im, c1_new_re};
-  end
-
-  wire [4*C_W-1:0] c_col1_k4;
-  wire [4*C_W-1:0] c_col1_k5;
-  wire [2*C_W-1:0] c31_k7;
-
-  pfd_slv_chain #(
-      .WIDTH(4 * C_W),
-      .LINKS(1)
-  ) u_c_col1_k4 (
-      .clk (clk),
-      .load(at[15]),
-      .din ({c31_hold, c21_hold}),
-      .dout(c_col1_k4)
-  );
-
-  pfd_slv_chain #(
-      .WIDTH(4 * C_W),
-      .LINKS(1)
-  ) u_c_col1_k5 (
-      .clk (clk),
-      .load(at[19]),
-      .din (c_col1_k4),
-      .dout(c_col1_k5)
-  );
-
-  pfd_slv_chain #(
-      .WIDTH(2 * C_W),
-      .LINKS(2)
-  ) u_c31_k7 (
-      .clk (clk),
-      .load({at[27], at[23]}),
-      .din (c_col1_k5[2*C_W+:2*C_W]),
-      .dout(c31_k7)
-  );
-
-  wire [  2*C_W-1:0] c21_k5 = c_col1_k5[0+:2*C_W];
-  wire [  2*C_W-1:0] c31_k5 = c_col1_k5[2*C_W+:2*C_W];
-
-  // column 1 factors l21 and l31 at offsets 18 and 19
-  wire [2*2*L_W-1:0] l_col1;
-
-  pfd_slv_lunit #(
-      .ENTRIES(2)
-  ) u_lunit1 (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_valid(at[18] | at[19]),
-      .in_entry({1'b0, at[19]}),
-      .c       (at[18] ? c_col1_k4[0+:2*C_W] : c_col1_k4[2*C_W+:2*C_W]),
-      .y       (y1),
-      .e       (e1),
-      .l       (l_col1)
-  );
-
-  wire [  2*L_W-1:0] l21_hold = l_col1[0+:2*L_W];
-
-  // column 0 results
-  wire [3*2*L_W-1:0] l_col0_k5;
-  wire [3*2*L_W-1:0] l_col0_k7;
-  wire [3*2*L_W-1:0] l_col0_k9;
-
-  pfd_slv_chain #(
-      .WIDTH(3 * 2 * L_W),
-      .LINKS(2)
-  ) u_l_col0_k5 (
-      .clk (clk),
-      .load({at[19], at[15]}),
-      .din (l_col0),
-      .dout(l_col0_k5)
-  );
-
-  pfd_slv_chain #(
-      .WIDTH(3 * 2 * L_W),
-      .LINKS(2)
-  ) u_l_col0_k7 (
-      .clk (clk),
-      .load({at[27], at[23]}),
-      .din (l_col0_k5),
-      .dout(l_col0_k7)
-  );
-
-  pfd_slv_chain #(
-      .WIDTH(3 * 2 * L_W),
-      .LINKS(2)
-  ) u_l_col0_k9 (
-      .clk (clk),
-      .load({at[35], at[31]}),
-      .din (l_col0_k7),
-      .dout(l_col0_k9)
-  );
-
-  wire [2*L_W-1:0] l20_k5 = l_col0_k5[2*L_W+:2*L_W];
-  wire [2*L_W-1:0] l30_k7 = l_col0_k7[4*L_W+:2*L_W];
-
-  // column 2 pivot from offset 20
-  pfd_slv_pivot #(
-      .TERMS(2)
-  ) u_pivot2 (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (at[20]),
-      .c        ({c21_k5, as_c(a20_k5)}),
-      .l        ({l21_hold, l20_k5}),
-      .a        (a22_k5),
-      .floor    (floor_k5),
-      .out_valid(pivot_valid[2]),
-      .d        (d2),
-      .clamped  (clamp2)
-  );
-
-  // column 2 update of c32 from c31 l21 and A30 l20
-  wire [2*C_W-1:0] c2_c = at[20] ? c31_k5 : as_c(a30_k5);
-  wire [2*L_W-1:0] c2_l = at[20] ? l21_hold : l20_k5;
-  wire signed [C_W-1:0] c2_c_re = c2_c[C_W-1:0];
-  wire signed [C_W-1:0] c2_c_im = c2_c[2*C_W-1:C_W];
-  wire signed [L_W-1:0] c2_l_re = c2_l[L_W-1:0];
-  wire signed [L_W-1:0] c2_l_im = c2_l[2*L_W-1:L_W];
-  reg signed [PROD_W-1:0] c2_prod_re;
-  reg signed [PROD_W-1:0] c2_prod_im;
-  reg signed [PROD_W-1:0] c2_first_re;
-  reg signed [PROD_W-1:0] c2_first_im;
-
-  always @(posedge clk) begin
-    if (at[20] | at[21]) begin
-      c2_prod_re <= c2_c_re * c2_l_re + c2_c_im * c2_l_im;
-      c2_prod_im <= c2_c_im * c2_l_re - c2_c_re * c2_l_im;
-    end
-    if (at[21]) begin
-      c2_first_re <= c2_prod_re;
-      c2_first_im <= c2_prod_im;
-    end
-  end
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [SUM_W-1:0] c2_total_re = scaled_entry(
-      a32_k5[A_W-1:0]
-  ) - widened(
-      c2_first_re
-  ) - widened(
-      c2_prod_re
-  ) + ROUND_DOWN;
-  wire signed [SUM_W-1:0] c2_total_im = scaled_entry(
-      a32_k5[2*A_W-1:A_W]
-  ) - widened(
-      c2_first_im
-  ) - widened(
-      c2_prod_im
-  ) + ROUND_DOWN;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [C_W-1:0] c2_new_re;
-  wire [C_W-1:0] c2_new_im;
-
-  pfd_slv_sat #(
-      .IN_W (SUM_W - PFD_L_FRAC),
-      .OUT_W(C_W)
-  ) u_c2_sat_re (
-      .din (c2_total_re[SUM_W-1:PFD_L_FRAC]),
-      .dout(c2_new_re)
-  );
-
-  pfd_slv_sat #(
-      .IN_W (SUM_W - PFD_L_FRAC),
-      .OUT_W(C_W)
-  ) u_c2_sat_im (
-      .din (c2_total_im[SUM_W-1:PFD_L_FRAC]),
-      .dout(c2_new_im)
-  );
-
-  reg [2*C_W-1:0] c32_hold;
-
-  always @(posedge clk) begin
-    if (at[22]) c32_hold <= {c2_new_im, c2_new_re};
-  end
-
-  wire [2*C_W-1:0] c32_k6;
-  wire [2*C_W-1:0] c32_k7;
-
-  pfd_slv_chain #(
-      .WIDTH(2 * C_W),
-      .LINKS(1)
-  ) u_c32_k6 (
-      .clk (clk),
-      .load(at[23]),
-      .din (c32_hold),
-      .dout(c32_k6)
-  );
-
-  pfd_slv_chain #(
-      .WIDTH(2 * C_W),
-      .LINKS(1)
-  ) u_c32_k7 (
-      .clk (clk),
-      .load(at[27]),
-      .din (c32_k6),
-      .dout(c32_k7)
-  );
-
-  // column 2 factor l32 at offset 26
-  wire [2*L_W-1:0] l32_hold;
-
-  pfd_slv_lunit #(
-      .ENTRIES(1)
-  ) u_lunit2 (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_valid(at[26]),
-      .in_entry(2'd0),
-      .c       (c32_k6),
-      .y       (y2),
-      .e       (e2),
-      .l       (l32_hold)
-  );
-
-  // column 1 results
-  wire [2*2*L_W-1:0] l_col1_k7;
-  wire [2*2*L_W-1:0] l_col1_k9;
-
-  pfd_slv_chain #(
-      .WIDTH(2 * 2 * L_W),
-      .LINKS(2)
-  ) u_l_col1_k7 (
-      .clk (clk),
-      .load({at[27], at[23]}),
-      .din (l_col1),
-      .dout(l_col1_k7)
-  );
-
-  pfd_slv_chain #(
-      .WIDTH(2 * 2 * L_W),
-      .LINKS(2)
-  ) u_l_col1_k9 (
-      .clk (clk),
-      .load({at[35], at[31]}),
-      .din (l_col1_k7),
-      .dout(l_col1_k9)
-  );
-
-  wire [2*L_W-1:0] l31_k7 = l_col1_k7[2*L_W+:2*L_W];
-
-  // column 3 pivot from offset 28
-  pfd_slv_pivot #(
-      .TERMS(3)
-  ) u_pivot3 (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (at[28]),
-      .c        ({c32_k7, c31_k7, as_c(a30_k7)}),
-      .l        ({l32_hold, l31_k7, l30_k7}),
-      .a        (a33_k7),
-      .floor    (floor_k7),
-      .out_valid(pivot_valid[3]),
-      .d        (d3),
-      .clamped  (clamp3)
-  );
-
-  wire [2*L_W-1:0] l32_k9;
-
-  pfd_slv_chain #(
-      .WIDTH(2 * L_W),
-      .LINKS(2)
-  ) u_l32_k9 (
-      .clk (clk),
-      .load({at[35], at[31]}),
-      .din (l32_hold),
-      .dout(l32_k9)
-  );
-
-  // reciprocals
-  wire [RECIP_OUT_W-1:0] recip0_k9;
-  wire [RECIP_OUT_W-1:0] recip1_k9;
-  wire [RECIP_OUT_W-1:0] recip2_k9;
-  wire [RECIP_OUT_W-1:0] recip3_k9;
-
-  pfd_slv_chain #(
-      .WIDTH(RECIP_OUT_W),
-      .LINKS(7)
-  ) u_recip0_k9 (
-      .clk (clk),
-      .load({at[35], at[31], at[27], at[23], at[19], at[15], at[11]}),
-      .din ({e0, y0}),
-      .dout(recip0_k9)
-  );
-
-  pfd_slv_chain #(
-      .WIDTH(RECIP_OUT_W),
-      .LINKS(5)
-  ) u_recip1_k9 (
-      .clk (clk),
-      .load({at[35], at[31], at[27], at[23], at[19]}),
-      .din ({e1, y1}),
-      .dout(recip1_k9)
-  );
-
-  pfd_slv_chain #(
-      .WIDTH(RECIP_OUT_W),
-      .LINKS(3)
-  ) u_recip2_k9 (
-      .clk (clk),
-      .load({at[35], at[31], at[27]}),
-      .din ({e2, y2}),
-      .dout(recip2_k9)
-  );
-
-  pfd_slv_chain #(
-      .WIDTH(RECIP_OUT_W),
-      .LINKS(1)
-  ) u_recip3_k9 (
-      .clk (clk),
-      .load(at[35]),
-      .din ({e3, y3}),
-      .dout(recip3_k9)
-  );
-
-  // clamp flags of the active antennas
-  wire clamp0_k3;
-  wire [1:0] clamps01_k5;
-  wire [2:0] clamps012_k7;
-  wire [3:0] clamps_k8;
-
-  pfd_slv_chain #(
-      .WIDTH(1),
-      .LINKS(2)
-  ) u_clamp0_k3 (
-      .clk (clk),
-      .load({at[11], at[7]}),
-      .din (clamp0),
-      .dout(clamp0_k3)
-  );
-
-  pfd_slv_chain #(
-      .WIDTH(2),
-      .LINKS(2)
-  ) u_clamps01_k5 (
-      .clk (clk),
-      .load({at[19], at[15]}),
-      .din ({clamp1, clamp0_k3}),
-      .dout(clamps01_k5)
-  );
-
-  pfd_slv_chain #(
-      .WIDTH(3),
-      .LINKS(2)
-  ) u_clamps012_k7 (
-      .clk (clk),
-      .load({at[27], at[23]}),
-      .din ({clamp2, clamps01_k5}),
-      .dout(clamps012_k7)
-  );
-
-  pfd_slv_chain #(
-      .WIDTH(4),
-      .LINKS(1)
-  ) u_clamps_k8 (
-      .clk (clk),
-      .load(at[31]),
-      .din ({clamp3, clamps012_k7}),
-      .dout(clamps_k8)
-  );
-
-  wire [3:0] counted = clamps_k8 & ants_k8;
-  wire [2:0] count = {2'b0, counted[0]} + {2'b0, counted[1]} + {2'b0, counted[2]} + {2'b0, counted[3]};
-
-  pfd_slv_chain #(
-      .WIDTH(3),
-      .LINKS(1)
-  ) u_clamps_k9 (
-      .clk (clk),
-      .load(at[35]),
-      .din (count),
-      .dout(clamps)
-  );
-
-  assign l_out = {l32_k9, l_col1_k9, l_col0_k9};
-  assign y_out = {recip3_k9[0+:Y_W], recip2_k9[0+:Y_W], recip1_k9[0+:Y_W], recip0_k9[0+:Y_W]};
-  assign e_out = {
-    recip3_k9[Y_W+:EXP_W], recip2_k9[Y_W+:EXP_W], recip1_k9[Y_W+:EXP_W], recip0_k9[Y_W+:EXP_W]
-  };
 
 endmodule
