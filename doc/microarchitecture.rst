@@ -303,6 +303,34 @@ gain term ``t`` of user pair ``q`` ``48 + q``
 The datapath needs 58 cycles from ``sch_pass_valid`` to ``slv_out_valid``. The beat waits the
 remaining ``PFD_SLV_LATENCY - 58`` cycles at the lane input, where a subcarrier is narrowest.
 
+The unit is built from the modules below. ``pfd_slv_ldl`` owns the offset strobes of the
+factorization and the registers that hold the entries of ``A`` and the floor until their column
+takes them. It passes the strobes to its two parts, which share no other state.
+
+======================== ============================================================================
+module                   contents
+======================== ============================================================================
+pfd_slv                  input forcing, lane selection, output select and the gain accumulators
+pfd_slv_lane             one lane: input register, latency padding and the three stages below
+pfd_slv_gram             Hermitian matrix, normalization ``r`` and ``A``
+pfd_slv_ldl              factorization: offset strobes, entries of ``A`` and the floor in flight
+pfd_slv_ldl_columns      columns of ``L``: pivots ``d1`` to ``d3``, updates of ``c``, factors ``l``
+pfd_slv_ldl_pivots       pivot ``d0``, the four reciprocals, clamp flags and their count
+pfd_slv_pivot            one pivot with its clamp (1 to 3 terms)
+pfd_slv_lunit            the factors ``l`` of one column, one entry per cycle
+pfd_slv_recip            reciprocal, also used by ``pfd_map``
+pfd_slv_recip_table      seed table of the reciprocal (generated)
+pfd_slv_solve            forward, diagonal and back substitution for user pairs, and the gain terms
+pfd_slv_fwd_row          one row of the forward substitution
+pfd_slv_diag             the diagonal step ``w2``
+pfd_slv_back_row         one row of the back substitution
+pfd_slv_gain             gain term ``t`` of one user
+pfd_slv_chain            registers that load on given strobes
+pfd_slv_pipe             plain delay line
+pfd_slv_round            rounding shift with saturation
+pfd_slv_sat              saturation
+======================== ============================================================================
+
 The unit forces the estimates of inactive users and antennas and the variances of inactive users to
 zero itself, so an inactive user gets zero ``x`` and zero gain whatever ``sch_pass_h`` carries. A
 pivot floor below ``PFD_FLOOR_MIN`` acts as ``PFD_FLOOR_MIN``. Each user's gain accumulator
