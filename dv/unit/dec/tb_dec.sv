@@ -506,6 +506,10 @@ module tb_dec;
     string names_qam4[$];
     string names_parallel8[$];
     string names_parallel8_reversed[$];
+    string names_qam16[$];
+    string names_qam16_reversed[$];
+    string names_parallel16[$];
+    string names_parallel16_reversed[$];
     logic [15:0] qam_table[TableEntries];
     int case_57;
     int case_23_35;
@@ -532,10 +536,16 @@ module tb_dec;
       end else if (case_name[index].substr(0, 9) == "parallel8_") begin
         names_parallel8.push_back(case_name[index]);
         names_parallel8_reversed.push_front(case_name[index]);
+      end else if (case_name[index].substr(0, 5) == "qam16_") begin
+        names_qam16.push_back(case_name[index]);
+        names_qam16_reversed.push_front(case_name[index]);
+      end else if (case_name[index].substr(0, 10) == "parallel16_") begin
+        names_parallel16.push_back(case_name[index]);
+        names_parallel16_reversed.push_front(case_name[index]);
       end
     end
     if (names_57.size() < 2 || names_23_35.size() < 1 || names_qam4.size() < 2 ||
-        names_parallel8.size() < 1)
+        names_parallel8.size() < 1 || names_qam16.size() < 1 || names_parallel16.size() < 1)
       $fatal(1, "too few decoder cases");
     case_57 = find_case(names_57[0]);
     case_23_35 = find_case(names_23_35[0]);
@@ -613,6 +623,24 @@ module tb_dec;
     join
     wait_quiet();
 
+    // sixteen states with parallel transitions: a 16-QAM code in table 1, then a random table
+    $display("16 states with parallel transitions, %0d and %0d cases", names_qam16.size(),
+             names_parallel16.size());
+    write_table(1'b1, case_trellis[find_case(names_qam16[0])]);
+    check_table(1'b1, case_trellis[find_case(names_qam16[0])]);
+    fork
+      play_list(0, names_qam16, 0, 1'b1);
+      play_list(1, names_qam16_reversed, 3, 1'b1);
+    join
+    wait_quiet();
+    write_table(1'b0, case_trellis[find_case(names_parallel16[0])]);
+    check_table(1'b0, case_trellis[find_case(names_parallel16[0])]);
+    fork
+      play_list(0, names_parallel16, 2);
+      play_list(1, names_parallel16_reversed, 0);
+    join
+    wait_quiet();
+
     // reset in mid-block, after a reload of the 16-state code
     $display("reset in mid-block");
     write_table(1'b0, case_trellis[case_23_35]);
@@ -673,7 +701,7 @@ module tb_dec;
 
     check(
         blocks_checked >= 4 * names_57.size() + 2 * names_23_35.size() + 2 + names_qam4.size() + 2 +
-              2 * names_parallel8.size(),
+              2 * names_parallel8.size() + 2 * names_qam16.size() + 2 * names_parallel16.size(),
         $sformatf("only %0d blocks checked", blocks_checked));
     check(packets_checked > 0, "no packet checked");
     $display("%0d blocks, %0d packets, %0d checks, %0d errors", blocks_checked, packets_checked,
