@@ -211,8 +211,8 @@ newest job still in the queue (the check is skipped when the queue is empty). An
 no input and retires in order with status INVALID.
 
 Permutation tables are loaded through PERM_CTRL, PERM_DATA and PERM_COMMIT. Entry ``m`` is the code
-position carried by channel position ``m``. The commit builds the inverse table, which takes 2,052
-cycles for a bit table and 1,028 for a symbol table, and sets the bank's valid flag only if the entries form a permutation of the
+position carried by channel position ``m``. The commit builds the inverse table, which takes 4,356
+cycles for a bit table and 2,180 for a symbol table, and sets the bank's valid flag only if the entries form a permutation of the
 table's length. Otherwise IRQ_STATUS bit 5 is set and the bank stays invalid. A write to
 PERM_CTRL, PERM_DATA or PERM_COMMIT that concerns a bank named by a queued or active job, or that
 arrives while a build is running, is refused with SLVERR and IRQ_STATUS bit 2. The same applies to

@@ -736,59 +736,107 @@ hard decisions        pfd_dec  2 per lane, 1,024 x 3 bits         lane, m_axis_b
 cycle, and the time-domain soft symbols are read by the bias of one user while the gather writes
 another's, so these port maps give the reader and the writer their full rates.
 
+The block places 155 macros. ``pfd_ctl``, ``pfd_slv`` and ``pfd_map`` keep their state in flops.
+
+======== ====== ===================================================================
+unit     macros shapes
+======== ====== ===================================================================
+pfd_fft  34     16 ``fakeram_256x128``, 18 ``fakeregfile_128x64``
+pfd_ic   3      3 ``fakeregfile_64x64``
+pfd_ilv  48     16 ``fakeram7_256x256``, 16 ``fakeram_256x64``, 16 ``fakeram7_2048x39``
+pfd_dec  10     10 ``fakeregfile_64x64``
+pfd_sch  60     60 ``fakeram7_256x256``
+======== ====== ===================================================================
+
 pfd_ilv buffers
 ---------------
 
 Every array of ``pfd_ilv`` is a one-port ``pfd_ram_sp`` with one parity bit per byte. A reader that
-needs several random entries in one cycle gets them from copies or from parts that split the
-positions, and no instance is written and read by two clients in the same cycle.
+needs several random entries in one cycle gets them from copies or from wide words, and no instance
+is written and read by two clients in the same cycle.
 
 ====================== ========= ============ ====================================== ========================
 array                  instances words x bits word holds                             macros per instance
 ====================== ========= ============ ====================================== ========================
-forward table ``T``    16 x 4    512 x 11     one entry                              2 ``fakeram_512x8``
-inverse table          16 x 2    1,024 x 11   one entry                              4 ``fakeram_512x8``
+permutation bank       16        256 x 176    16 entries of ``T`` or of the inverse  1 ``fakeram7_256x256``
 metric buffer copy     2 x 2 x 2 512 x 32     symbols ``j`` and ``j + 512``          2 ``fakeram_256x64``
 soft-value buffer copy 2 x 2 x 4 1,024 x 32   code positions ``2t`` and ``2t + 1``   1 ``fakeram7_2048x39``
 ====================== ========= ============ ====================================== ========================
 
-The unit holds 1,376,256 data bits (1,589,248 with parity) in 288 macros. The permutation check
-uses a 2,048-bit register, and each lane has an 8-entry output queue in flops.
+The unit holds 1,376,256 data bits (1,548,288 with parity) in 48 macros. Flops hold eight
+prefetched table words of the read streams, the load word, the builder's two source words and its
+last merged word, the builder's 128-bit touch register and 2,048-bit check register, and each lane's
+8-entry output queue.
 
 Permutation banks
 ~~~~~~~~~~~~~~~~~
 
-A bank keeps ``T`` (channel position to code position) in four parts and the inverse (code
-position to channel position) in two, one entry per word, so that a load, a build or a rebuild
-writes any single entry without a read-modify-write.
+A bank is one ``pfd_ram_sp`` of 256 words of 176 bits. Word ``w`` holds 16 entries of 11 bits, entry
+``16w + i`` of its direction in bits ``11i + 10`` to ``11i``, and carries 22 parity bits. Words 0 to
+127 hold ``T`` (channel position to code position) and words 128 to 255 the inverse (code position to
+channel position), both in position order. A symbol table uses words 0 to 63 and 128 to 191.
 
-========= ================================ ============================
-table     part of position ``m``           word of position ``m``
-========= ================================ ============================
-``T``     bits 10 and 0 (bit tables),      bits 9:1 (bit tables),
-          bits 9 and 0 (symbol tables)     bits 8:1 (symbol tables)
-inverse   bit 0                            bits 10:1
-========= ================================ ============================
+Readers walk the tables in order, so each reads whole words ahead of use through a read stream. A
+stream keeps up to two words in flops, the word in use and the next one, and reads another word
+whenever it holds fewer than two (counting its read in flight) until its walk has read every word.
 
-A QPSK step ``t`` reads both inverse parts at word ``t`` for code positions ``2t`` and ``2t + 1``.
-A gather beat ``j`` reads the four ``T`` parts at word ``j`` for channel positions ``2j``,
-``2j + 1``, ``2j + 1024`` and ``2j + 1025``, or at word ``j / 2`` for symbols ``j`` and
-``j + 512``. A descriptor names distinct banks, so the two lanes and the gather always read
-different banks, and only the builder touches a bank while it builds.
+=========== ================ =========================================== ==========================
+stream      first word       QPSK                                        16-QAM
+=========== ================ =========================================== ==========================
+lane 0, 1   128 (inverse)    step ``t`` takes ``2t`` and ``2t + 1``      step ``t`` takes ``t``
+gather low  0 (``T``)        beat ``j`` takes ``2j`` and ``2j + 1``      beat ``j`` takes ``j``
+gather high 64 or 32 (``T``) beat ``j`` takes ``2j + 1024`` and          beat ``j`` takes ``j + 512``
+                             ``2j + 1025``
+=========== ================ =========================================== ==========================
 
-The builder takes one entry per cycle. It reads the source direction and, two cycles later, writes
-the destination entry and marks the position in the 2,048-bit check register, so a commit of a bit
-table keeps ``ilv_perm_busy`` high for 2,052 cycles and one of a symbol table for 1,028. The check
-fails on a position hit twice, a position outside the table, a parity error, or a load count other
-than the table length since ``PERM_CTRL``. Writes past the table length are dropped, and a commit
-with the wrong count fails at once without a build.
+A QPSK walk reads 128 words (a lane) or 64 (each gather stream) and uses each word for 8 steps or
+beats. A 16-QAM walk reads 64 or 32 words and uses each for 16. The four streams take turns on a
+fixed 4-cycle rotation (lane 0, lane 1, gather low, gather high), and a stream reads at most one word
+in its turn. The read reaches the macro in the cycle after the turn, and the word is usable two
+cycles later, so a stream refills within 7 cycles, before the word in use runs out. The lanes keep
+one step per cycle and the gather one beat per cycle. A lane issues a step only while its stream
+holds the word, and a gather beat waits for both of its streams, which happens only at the start of
+a walk. The rotation also keeps two streams from ever meeting on one port, so the read data of all
+four return on one 176-bit bus.
 
-A read with a parity error pulses ``ilv_perr``. In a valid bank it marks the direction that was
-read as damaged. A bank with one damaged direction is rebuilt from the other by the same builder,
-lowest bank first, as soon as no lane or gather is reading it, and a commit waits for the builder
-to be free. A lane or gather that needs the bank waits until the rebuild ends, and
-``ilv_perm_busy`` is high meanwhile. Damage to both directions clears the bank's valid flag. A
-``PERM_CTRL`` to a bank under rebuild stops the rebuild.
+The load writes ``T`` a word at a time. PERM_DATA entries arrive in position order, the unit collects
+16 of them in a register and writes the word in the cycle after entry ``16w + 15`` arrives. A load
+therefore needs no read-modify-write and takes no cycles beyond its PERM_DATA writes. Writes past the
+table length are dropped.
+
+The builder writes the other direction one entry at a time by read-modify-write. It walks the source
+direction through a two-word stream of its own, and source entry ``i`` with value ``v`` writes ``i``
+into slot ``v mod 16`` of destination word ``v / 16``. The bank's port alternates between read and
+write cycles. A read cycle reads the next source word when the builder holds fewer than two, and
+otherwise the destination word of the next entry. An entry's read reaches the macro one cycle after
+its read cycle, the data is registered in the next cycle, the merge in the one after, and the merged
+word is written in the following write cycle, four cycles after the read.
+
+The read of entry ``i + 1`` therefore reaches the macro before the write of entry ``i``, while every
+older write has already landed. An entry that falls in the same destination word as the entry before
+it makes no read and merges into the builder's last merged word instead. An entry that is the first
+of the build in its word makes no read either and merges into zeros. A 128-bit touch register,
+cleared when a build starts, marks the destination words touched so far. A build therefore never
+depends on the old contents of the destination, and it reads only words that it has written.
+
+A build takes two cycles per entry and two per source word. After a PERM_COMMIT, ``ilv_perm_busy``
+stays high for 4,356 cycles for a bit table and 2,180 for a symbol table, and a rebuild occupies
+the builder as long. The check fails on a position hit twice, a position outside the table, a parity
+error on any read of the build, or a load count other than the table length since ``PERM_CTRL``. A
+commit with the wrong count fails at once without a build.
+
+Each bank's port goes to the builder while it works on the bank, else to the load while it writes
+the bank, else to the stream whose turn it is. The builder and the streams never share a bank,
+because a lane or gather does not start on a bank under build and a rebuild does not start on a bank
+that a lane or gather reads. The load writes only a bank that no queued or active job names. Banks
+have ports of their own, so a load or a build runs while jobs read other banks.
+
+A read with a parity error pulses ``ilv_perr``. In a valid bank it marks the direction that holds
+the word as damaged. A bank with one damaged direction is rebuilt from the other by the same
+builder, lowest bank first, as soon as no lane or gather is reading it, and a commit waits for the
+builder to be free. A lane or gather that needs the bank waits until the rebuild ends, and
+``ilv_perm_busy`` is high meanwhile. Damage to both directions clears the bank's valid flag, and so
+does a rebuild that fails its check. A ``PERM_CTRL`` to a bank under rebuild stops the rebuild.
 
 Metric buffers and lanes
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -803,8 +851,9 @@ An assignment is taken in a cycle in which ``sch_assign_valid`` and ``ilv_assign
 high. The lane's buffers are filled and read in assignment order, and every assigned user must
 receive its 512 beats up to ``map_llr_last``, because only the lane's read frees a buffer. A lane
 starts a full buffer when it is idle and the bank is not held, and issues a step whenever its output
-queue has room for every step in flight. The first step reaches ``ilv_dec_*`` 6 cycles after the
-user's last metric beat, and 1,024 steps take 1,030 cycles when ``ilv_dec_ready`` stays high.
+queue has room for every step in flight and its read stream holds the table word. The first step
+reaches ``ilv_dec_*`` 9 to 12 cycles after the user's last metric beat, depending on the stream's
+turn, and 1,024 steps take 1,030 cycles when ``ilv_dec_ready`` stays high.
 
 Soft-value buffers and gather
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -814,7 +863,8 @@ written to word ``t`` of all four copies of the buffer being filled. The ``n``-t
 lane fills buffer ``n mod 2``, and the lane changes buffers after exactly 1,024 beats, so every
 user started on a lane must deliver all of its soft values. A gather beat reads one copy for each
 of its four code positions (two for a symbol table) and forms ``vbar`` from the half words. The
-first beat leaves 6 cycles after ``sch_gather_start`` and the others follow one per cycle. One
+first beat leaves 10 to 12 cycles after ``sch_gather_start``, depending on the streams' turns, and
+the others follow one per cycle. One
 further start waits while a gather runs or while its bank is held.
 
 A user's soft values are overwritten by the user started two places later on the same lane. The
