@@ -46,6 +46,7 @@ rtl/map/pfd_map_llr.v
 rtl/map/pfd_map.v
 rtl/ilv/pfd_ilv_bank.v
 rtl/ilv/pfd_ilv_build.v
+rtl/ilv/pfd_ilv_stream.v
 rtl/ilv/pfd_ilv_perm.v
 rtl/ilv/pfd_ilv_lane.v
 rtl/ilv/pfd_ilv_soft.v

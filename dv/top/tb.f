@@ -3,6 +3,7 @@
 -f dv/checkers/common_checkers.f
 dv/checkers/pfd_ctl_checker.sv
 dv/checkers/pfd_sch_checker.sv
+dv/checkers/pfd_ilv_checker.sv
 dv/checkers/pfd_formal_props.sv
 dv/top/pfd_top_checker.sv
 dv/top/tb_top_taps.sv

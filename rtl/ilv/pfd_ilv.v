@@ -107,9 +107,11 @@ module pfd_ilv (
   wire    [        LANES-1:0] lane_free;
   wire    [        LANES-1:0] lane_start;
   wire    [ LANES*USER_W-1:0] lane_start_user;
+  wire    [ LANES*BANK_W-1:0] lane_start_bank;
+  wire    [        LANES-1:0] lane_start_mode;
   wire    [        LANES-1:0] lane_rd;
+  wire    [        LANES-1:0] lane_ready;
   wire    [ LANES*BANK_W-1:0] lane_bank;
-  wire    [ LANES*STEP_W-1:0] lane_addr;
   wire    [  LANES*INV_W-1:0] lane_inv_data;
   wire    [        LANES-1:0] lane_busy;
   wire    [        LANES-1:0] lane_perr;
@@ -154,9 +156,12 @@ module pfd_ilv (
   assign ilv_assign_ready = open_q && lane_free[sch_assign_lane];
 
   // permutation banks
+  wire                   gather_fwd_start;
+  wire [     BANK_W-1:0] gather_fwd_start_bank;
+  wire                   gather_fwd_start_mode;
   wire                   gather_fwd_rd;
+  wire                   gather_fwd_ready;
   wire [     BANK_W-1:0] gather_fwd_bank;
-  wire [     BEAT_W-1:0] gather_fwd_addr;
   wire [PARTS*POS_W-1:0] gather_fwd_data;
   wire                   gather_busy;
   wire [            3:0] gather_soft_busy;
@@ -176,16 +181,22 @@ module pfd_ilv (
       .perm_kind         (ilv_perm_kind),
       .perm_fail         (ilv_perm_fail),
       .bank_hold         (bank_hold),
+      .lane_start        (lane_start),
+      .lane_start_bank   (lane_start_bank),
+      .lane_start_mode   (lane_start_mode),
       .lane_rd           (lane_rd),
-      .lane_bank         (lane_bank),
-      .lane_addr         (lane_addr),
-      .lane_busy         (lane_busy),
+      .lane_ready        (lane_ready),
       .lane_data         (lane_inv_data),
+      .lane_bank         (lane_bank),
+      .lane_busy         (lane_busy),
+      .gather_start      (gather_fwd_start),
+      .gather_start_bank (gather_fwd_start_bank),
+      .gather_start_mode (gather_fwd_start_mode),
       .gather_rd         (gather_fwd_rd),
-      .gather_bank       (gather_fwd_bank),
-      .gather_addr       (gather_fwd_addr),
-      .gather_busy       (gather_busy),
+      .gather_ready      (gather_fwd_ready),
       .gather_data       (gather_fwd_data),
+      .gather_bank       (gather_fwd_bank),
+      .gather_busy       (gather_busy),
       .perr              (perm_perr)
   );
 
@@ -218,9 +229,11 @@ module pfd_ilv (
           .soft_hold   (gather_soft_busy[2*g+soft_next_q[g]]),
           .start       (lane_start[g]),
           .start_user  (lane_start_user[g*USER_W+:USER_W]),
+          .start_bank  (lane_start_bank[g*BANK_W+:BANK_W]),
+          .start_mode  (lane_start_mode[g]),
           .tinv_rd     (lane_rd[g]),
+          .tinv_ready  (lane_ready[g]),
           .tinv_bank   (lane_bank[g*BANK_W+:BANK_W]),
-          .tinv_addr   (lane_addr[g*STEP_W+:STEP_W]),
           .tinv_data   (lane_inv_data[g*INV_W+:INV_W]),
           .busy        (lane_busy[g]),
           .dec_valid   (ilv_dec_valid[g]),
@@ -258,29 +271,32 @@ module pfd_ilv (
   end
 
   pfd_ilv_gather u_gather (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (sch_gather_start),
-      .start_lane  (user_lane_q[sch_gather_user]),
-      .start_buf   (user_soft_q[sch_gather_user]),
-      .start_bank  (user_bank_q[sch_gather_user*BANK_W+:BANK_W]),
-      .start_mode  (user_mode_q[sch_gather_user]),
-      .bank_hold   (bank_hold),
-      .fwd_rd      (gather_fwd_rd),
-      .fwd_bank    (gather_fwd_bank),
-      .fwd_addr    (gather_fwd_addr),
-      .fwd_data    (gather_fwd_data),
-      .busy        (gather_busy),
-      .soft_busy   (gather_soft_busy),
-      .soft_rd     (gather_soft_rd),
-      .soft_lane   (gather_soft_lane),
-      .soft_buf    (gather_soft_buf),
-      .soft_addr   (gather_soft_addr),
-      .soft_data   (soft_data[soft_read_lane_q*PARTS*SOFT_W+:PARTS*SOFT_W]),
-      .gather_valid(ilv_gather_valid),
-      .gather_addr (ilv_gather_addr),
-      .gather_data (ilv_gather_data),
-      .gather_last (ilv_gather_last)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (sch_gather_start),
+      .start_lane    (user_lane_q[sch_gather_user]),
+      .start_buf     (user_soft_q[sch_gather_user]),
+      .start_bank    (user_bank_q[sch_gather_user*BANK_W+:BANK_W]),
+      .start_mode    (user_mode_q[sch_gather_user]),
+      .bank_hold     (bank_hold),
+      .fwd_start     (gather_fwd_start),
+      .fwd_start_bank(gather_fwd_start_bank),
+      .fwd_start_mode(gather_fwd_start_mode),
+      .fwd_rd        (gather_fwd_rd),
+      .fwd_ready     (gather_fwd_ready),
+      .fwd_bank      (gather_fwd_bank),
+      .fwd_data      (gather_fwd_data),
+      .busy          (gather_busy),
+      .soft_busy     (gather_soft_busy),
+      .soft_rd       (gather_soft_rd),
+      .soft_lane     (gather_soft_lane),
+      .soft_buf      (gather_soft_buf),
+      .soft_addr     (gather_soft_addr),
+      .soft_data     (soft_data[soft_read_lane_q*PARTS*SOFT_W+:PARTS*SOFT_W]),
+      .gather_valid  (ilv_gather_valid),
+      .gather_addr   (ilv_gather_addr),
+      .gather_data   (ilv_gather_data),
+      .gather_last   (ilv_gather_last)
   );
 
   // parity errors of every buffer, one pulse per cycle

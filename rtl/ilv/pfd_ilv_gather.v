@@ -7,9 +7,12 @@ module pfd_ilv_gather (
     start_bank,
     start_mode,
     bank_hold,
+    fwd_start,
+    fwd_start_bank,
+    fwd_start_mode,
     fwd_rd,
+    fwd_ready,
     fwd_bank,
-    fwd_addr,
     fwd_data,
     busy,
     soft_busy,
@@ -43,9 +46,12 @@ module pfd_ilv_gather (
   input wire [BANK_W-1:0] start_bank;
   input wire start_mode;
   input wire [PFD_BANKS-1:0] bank_hold;
+  output wire fwd_start;
+  output wire [BANK_W-1:0] fwd_start_bank;
+  output wire fwd_start_mode;
   output wire fwd_rd;
+  input wire fwd_ready;
   output wire [BANK_W-1:0] fwd_bank;
-  output wire [BEAT_W-1:0] fwd_addr;
   input wire [PARTS*POS_W-1:0] fwd_data;
   output wire busy;
   output reg [3:0] soft_busy;
@@ -94,6 +100,12 @@ module pfd_ilv_gather (
   reg  [ PFD_PAIR_W-1:0] out_data_q;
 
   wire                   launch = !run_q && pend_q && !bank_hold[pend_bank_q];
+  wire                   take = run_q && fwd_ready;
+
+  // table streams start with the gather
+  assign fwd_start = launch;
+  assign fwd_start_bank = pend_bank_q;
+  assign fwd_start_mode = pend_mode_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -126,7 +138,7 @@ module pfd_ilv_gather (
         run_buf_q  <= pend_buf_q;
         run_bank_q <= pend_bank_q;
         run_mode_q <= pend_mode_q;
-      end else if (run_q) begin
+      end else if (take) begin
         beat_q <= beat_q + 1'b1;
         if (beat_q == LAST_BEAT) begin
           run_q <= 1'b0;
@@ -136,13 +148,13 @@ module pfd_ilv_gather (
   end
 
   // stage 1: T returns the code positions of channel positions 2j, 2j + 1,
-  // 2j + 1024 and 2j + 1025 (symbol tables: symbols j and j + 512)
+  // 2j + 1024 and 2j + 1025 (symbol tables: symbols j and j + 512, one from
+  // each half)
   reg [PARTS*POS_W-1:0] code;
   always @* begin
     code = fwd_data;
     if (g1_mode_q) begin
-      code[0+:POS_W] = fwd_data[g1_beat_q[0]*POS_W+:POS_W];
-      code[POS_W+:POS_W] = fwd_data[(2+g1_beat_q[0])*POS_W+:POS_W];
+      code[POS_W+:POS_W] = fwd_data[2*POS_W+:POS_W];
     end
   end
 
@@ -176,7 +188,7 @@ module pfd_ilv_gather (
       g3_valid_q  <= 1'b0;
       out_valid_q <= 1'b0;
     end else begin
-      g1_valid_q  <= run_q;
+      g1_valid_q  <= take;
       g2_valid_q  <= g1_valid_q;
       g3_valid_q  <= g2_valid_q;
       out_valid_q <= g3_valid_q;
@@ -219,9 +231,8 @@ module pfd_ilv_gather (
     end
   end
 
-  assign fwd_rd       = run_q;
+  assign fwd_rd       = take;
   assign fwd_bank     = run_bank_q;
-  assign fwd_addr     = run_mode_q ? {1'b0, beat_q[BEAT_W-1:1]} : beat_q;
   assign busy         = run_q;
   assign soft_rd      = g2_read;
   assign soft_lane    = g2_lane_q;

@@ -15,9 +15,11 @@ module pfd_ilv_lane (
     soft_hold,
     start,
     start_user,
+    start_bank,
+    start_mode,
     tinv_rd,
+    tinv_ready,
     tinv_bank,
-    tinv_addr,
     tinv_data,
     busy,
     dec_valid,
@@ -71,9 +73,11 @@ module pfd_ilv_lane (
   input wire soft_hold;
   output wire start;
   output wire [USER_W-1:0] start_user;
+  output wire [BANK_W-1:0] start_bank;
+  output wire start_mode;
   output wire tinv_rd;
+  input wire tinv_ready;
   output wire [BANK_W-1:0] tinv_bank;
-  output wire [STEP_W-1:0] tinv_addr;
   input wire [INV_W-1:0] tinv_data;
   output wire busy;
   output wire dec_valid;
@@ -105,7 +109,6 @@ module pfd_ilv_lane (
   reg d1_valid_q;
   reg d1_first_q;
   reg d1_last_q;
-  reg d1_odd_q;
   reg d1_buf_q;
   reg [USER_W-1:0] d1_user_q;
   reg d1_mode_q;
@@ -129,7 +132,7 @@ module pfd_ilv_lane (
   wire [OUT_COUNT_W-1:0] out_count;
   wire [2:0] in_flight = {2'd0, d1_valid_q} + {2'd0, d2_valid_q} + {2'd0, d3_valid_q};
   wire credit = {1'b0, out_count} + {2'd0, in_flight} < OUT_LIMIT;
-  wire issue = run_q && credit;
+  wire issue = run_q && credit && tinv_ready;
 
   // buffers are filled and read in the order they were assigned
   wire launch = !run_q && state_q[read_ptr_q] == BUF_FULL && !bank_hold[buf_bank_q[read_ptr_q]]
@@ -214,7 +217,6 @@ module pfd_ilv_lane (
   always @(posedge clk) begin
     d1_first_q   <= step_q == {STEP_W{1'b0}};
     d1_last_q    <= step_q == LAST_STEP;
-    d1_odd_q     <= step_q[0];
     d1_buf_q     <= run_buf_q;
     d1_user_q    <= run_user_q;
     d1_mode_q    <= run_mode_q;
@@ -224,7 +226,7 @@ module pfd_ilv_lane (
     d2_buf_q     <= d1_buf_q;
     d2_user_q    <= d1_user_q;
     d2_mode_q    <= d1_mode_q;
-    d2_even_q    <= d1_mode_q && d1_odd_q ? tinv_data[POS_W+:POS_W] : tinv_data[0+:POS_W];
+    d2_even_q    <= tinv_data[0+:POS_W];
     d2_odd_q     <= tinv_data[POS_W+:POS_W];
 
     d3_first_q   <= d2_first_q;
@@ -304,9 +306,10 @@ module pfd_ilv_lane (
   assign assign_free = state_q[assign_ptr_q] == BUF_FREE;
   assign start       = launch;
   assign start_user  = buf_user_q[read_ptr_q];
+  assign start_bank  = buf_bank_q[read_ptr_q];
+  assign start_mode  = buf_mode_q[read_ptr_q];
   assign tinv_rd     = issue;
   assign tinv_bank   = run_bank_q;
-  assign tinv_addr   = run_mode_q ? {1'b0, step_q[STEP_W-1:1]} : step_q;
   assign busy        = run_q;
   assign perr        = |copy_perr;
 

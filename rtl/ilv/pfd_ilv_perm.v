@@ -13,34 +13,50 @@ module pfd_ilv_perm (
     perm_kind,
     perm_fail,
     bank_hold,
+    lane_start,
+    lane_start_bank,
+    lane_start_mode,
     lane_rd,
-    lane_bank,
-    lane_addr,
-    lane_busy,
+    lane_ready,
     lane_data,
+    lane_bank,
+    lane_busy,
+    gather_start,
+    gather_start_bank,
+    gather_start_mode,
     gather_rd,
-    gather_bank,
-    gather_addr,
-    gather_busy,
+    gather_ready,
     gather_data,
+    gather_bank,
+    gather_busy,
     perr
 );
 
   `include "pfd_defs.vh"
 
   localparam integer LANES = 2;
+  localparam integer STREAMS = 4;
+  localparam integer TURN_W = 2;
   localparam integer BANK_W = 4;
   localparam integer POS_W = 11;
+  localparam integer SLOTS = 16;
+  localparam integer SLOT_W = 4;
+  localparam integer WORD_W = SLOTS * POS_W;
+  localparam integer ADDR_W = 8;
+  localparam integer PAIR_W = 2 * POS_W;
   localparam integer COUNT_W = 12;
-  localparam integer FWD_PARTS = 4;
-  localparam integer FWD_ADDR_W = 9;
-  localparam integer INV_PARTS = 2;
-  localparam integer INV_ADDR_W = 10;
-  localparam integer FWD_W = FWD_PARTS * POS_W;
-  localparam integer INV_W = INV_PARTS * POS_W;
   localparam [COUNT_W-1:0] BIT_LENGTH = 12'd2048;
   localparam [COUNT_W-1:0] SYMBOL_LENGTH = 12'd1024;
   localparam DIR_INVERSE = 1'b0;
+
+  // stream walks: word counts and first words of each half
+  localparam [ADDR_W-1:0] INVERSE_BASE = 8'd128;
+  localparam [ADDR_W-1:0] BIT_HALF_WORDS = 8'd64;
+  localparam [ADDR_W-1:0] SYMBOL_HALF_WORDS = 8'd32;
+  localparam [ADDR_W-1:0] BIT_WORDS = 8'd128;
+  localparam [ADDR_W-1:0] SYMBOL_WORDS = 8'd64;
+  localparam integer GATHER_LOW = 2;
+  localparam integer GATHER_HIGH = 3;
 
   input wire clk;
   input wire rst_n;
@@ -56,28 +72,23 @@ module pfd_ilv_perm (
   output wire [PFD_BANKS-1:0] perm_kind;
   output wire perm_fail;
   output wire [PFD_BANKS-1:0] bank_hold;
+  input wire [LANES-1:0] lane_start;
+  input wire [LANES*BANK_W-1:0] lane_start_bank;
+  input wire [LANES-1:0] lane_start_mode;
   input wire [LANES-1:0] lane_rd;
+  output wire [LANES-1:0] lane_ready;
+  output wire [LANES*PAIR_W-1:0] lane_data;
   input wire [LANES*BANK_W-1:0] lane_bank;
-  input wire [LANES*INV_ADDR_W-1:0] lane_addr;
   input wire [LANES-1:0] lane_busy;
-  output reg [LANES*INV_W-1:0] lane_data;
+  input wire gather_start;
+  input wire [BANK_W-1:0] gather_start_bank;
+  input wire gather_start_mode;
   input wire gather_rd;
+  output wire gather_ready;
+  output wire [2*PAIR_W-1:0] gather_data;
   input wire [BANK_W-1:0] gather_bank;
-  input wire [FWD_ADDR_W-1:0] gather_addr;
   input wire gather_busy;
-  output reg [FWD_W-1:0] gather_data;
   output wire perr;
-
-  // T layout: part {half, bit 0} and word; bit tables take the half from bit 10,
-  // symbol tables from bit 9
-  function [FWD_ADDR_W+1:0] fwd_place;
-    input kind;
-    input [POS_W-1:0] position;
-    begin
-      fwd_place = kind ? {position[9], position[0], 1'b0, position[8:1]}
-          : {position[10], position[0], position[9:1]};
-    end
-  endfunction
 
   // bank flags
   reg [PFD_BANKS-1:0] valid_q;
@@ -89,6 +100,10 @@ module pfd_ilv_perm (
   reg [BANK_W-1:0] load_bank_q;
   reg load_kind_q;
   reg [COUNT_W-1:0] load_count_q;
+  reg [WORD_W-1:0] load_word_q;
+  reg load_flush_q;
+  reg [BANK_W-1:0] load_flush_bank_q;
+  reg [ADDR_W-1:0] load_flush_addr_q;
   reg commit_pending_q;
   reg [BANK_W-1:0] commit_bank_q;
   reg commit_kind_q;
@@ -98,18 +113,12 @@ module pfd_ilv_perm (
   // builder
   wire build_active;
   wire [BANK_W-1:0] build_bank;
-  wire [FWD_PARTS-1:0] build_fwd_en;
-  wire build_fwd_we;
-  wire [FWD_ADDR_W-1:0] build_fwd_addr;
-  wire [POS_W-1:0] build_fwd_wdata;
-  wire [INV_PARTS-1:0] build_inv_en;
-  wire build_inv_we;
-  wire [INV_ADDR_W-1:0] build_inv_addr;
-  wire [POS_W-1:0] build_inv_wdata;
-  reg [FWD_W-1:0] build_fwd_rdata;
-  reg build_fwd_perr;
-  reg [INV_W-1:0] build_inv_rdata;
-  reg build_inv_perr;
+  wire build_en;
+  wire build_we;
+  wire [ADDR_W-1:0] build_addr;
+  wire [WORD_W-1:0] build_wdata;
+  reg [WORD_W-1:0] build_rdata;
+  reg build_perr;
   wire build_done;
   wire build_done_ok;
   wire build_done_commit;
@@ -117,15 +126,12 @@ module pfd_ilv_perm (
   wire [BANK_W-1:0] build_done_bank;
 
   // banks
-  wire [PFD_BANKS*FWD_W-1:0] bank_fwd_rdata;
-  wire [PFD_BANKS-1:0] bank_fwd_perr;
-  wire [PFD_BANKS*INV_W-1:0] bank_inv_rdata;
-  wire [PFD_BANKS-1:0] bank_inv_perr;
+  wire [PFD_BANKS*WORD_W-1:0] bank_rdata;
+  wire [PFD_BANKS-1:0] bank_perr;
+  wire [PFD_BANKS-1:0] bank_read_inverse;
 
   wire [COUNT_W-1:0] load_length = load_kind_q ? SYMBOL_LENGTH : BIT_LENGTH;
   wire load_write = ctl_perm_wr_valid && load_count_q < load_length;
-  wire [FWD_ADDR_W+1:0] load_place = fwd_place(load_kind_q, ctl_perm_waddr);
-  wire [FWD_PARTS-1:0] load_sel = {{(FWD_PARTS - 1) {1'b0}}, 1'b1} << load_place[FWD_ADDR_W+:2];
 
   // rebuild candidates, lowest bank first
   reg [PFD_BANKS-1:0] in_use;
@@ -172,18 +178,12 @@ module pfd_ilv_perm (
       .cancel        (cancel),
       .active        (build_active),
       .bank          (build_bank),
-      .fwd_en        (build_fwd_en),
-      .fwd_we        (build_fwd_we),
-      .fwd_addr      (build_fwd_addr),
-      .fwd_wdata     (build_fwd_wdata),
-      .inv_en        (build_inv_en),
-      .inv_we        (build_inv_we),
-      .inv_addr      (build_inv_addr),
-      .inv_wdata     (build_inv_wdata),
-      .fwd_rdata     (build_fwd_rdata),
-      .fwd_perr      (build_fwd_perr),
-      .inv_rdata     (build_inv_rdata),
-      .inv_perr      (build_inv_perr),
+      .ram_en        (build_en),
+      .ram_we        (build_we),
+      .ram_addr      (build_addr),
+      .ram_wdata     (build_wdata),
+      .ram_rdata     (build_rdata),
+      .ram_perr      (build_perr),
       .done          (build_done),
       .done_ok       (build_done_ok),
       .done_commit   (build_done_commit),
@@ -192,8 +192,8 @@ module pfd_ilv_perm (
   );
 
   // flags and load state
-  wire [PFD_BANKS-1:0] fwd_bad_next = fwd_bad_q | (bank_fwd_perr & valid_q);
-  wire [PFD_BANKS-1:0] inv_bad_next = inv_bad_q | (bank_inv_perr & valid_q);
+  wire [PFD_BANKS-1:0] fwd_bad_next = fwd_bad_q | (bank_perr & ~bank_read_inverse & valid_q);
+  wire [PFD_BANKS-1:0] inv_bad_next = inv_bad_q | (bank_perr & bank_read_inverse & valid_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -204,6 +204,9 @@ module pfd_ilv_perm (
       load_bank_q       <= {BANK_W{1'b0}};
       load_kind_q       <= 1'b0;
       load_count_q      <= {COUNT_W{1'b0}};
+      load_flush_q      <= 1'b0;
+      load_flush_bank_q <= {BANK_W{1'b0}};
+      load_flush_addr_q <= {ADDR_W{1'b0}};
       commit_pending_q  <= 1'b0;
       commit_bank_q     <= {BANK_W{1'b0}};
       commit_kind_q     <= 1'b0;
@@ -219,8 +222,12 @@ module pfd_ilv_perm (
       if (build_done && build_done_commit) begin
         valid_q[build_done_bank] <= build_done_ok;
       end
-      if (build_done && !build_done_commit && build_done_ok) begin
-        if (build_done_dir == DIR_INVERSE) begin
+      if (build_done && !build_done_commit) begin
+        if (!build_done_ok) begin
+          valid_q[build_done_bank]   <= 1'b0;
+          fwd_bad_q[build_done_bank] <= 1'b0;
+          inv_bad_q[build_done_bank] <= 1'b0;
+        end else if (build_done_dir == DIR_INVERSE) begin
           inv_bad_q[build_done_bank] <= 1'b0;
         end else begin
           fwd_bad_q[build_done_bank] <= 1'b0;
@@ -239,6 +246,11 @@ module pfd_ilv_perm (
         load_count_q <= load_count_q + 1'b1;
       end
 
+      // T is written a whole word at a time, after its sixteenth entry
+      load_flush_q      <= load_write && ctl_perm_waddr[SLOT_W-1:0] == {SLOT_W{1'b1}};
+      load_flush_bank_q <= load_bank_q;
+      load_flush_addr_q <= {1'b0, ctl_perm_waddr[POS_W-1:SLOT_W]};
+
       if (ctl_perm_commit) begin
         commit_pending_q  <= 1'b1;
         commit_bank_q     <= load_bank_q;
@@ -250,86 +262,152 @@ module pfd_ilv_perm (
     end
   end
 
-  // banks
+  always @(posedge clk) begin
+    if (load_write) begin
+      load_word_q[ctl_perm_waddr[SLOT_W-1:0]*POS_W+:POS_W] <= ctl_perm_wdata;
+    end
+  end
+
+  // read streams: lane 0, lane 1, gather low, gather high
+  reg  [        TURN_W-1:0] turn_q;
+  wire [       STREAMS-1:0] stream_start;
+  wire [STREAMS*BANK_W-1:0] stream_start_bank;
+  wire [STREAMS*ADDR_W-1:0] stream_start_base;
+  wire [STREAMS*ADDR_W-1:0] stream_start_words;
+  wire [       STREAMS-1:0] stream_start_pair;
+  wire [       STREAMS-1:0] stream_take;
+  wire [       STREAMS-1:0] stream_want;
+  wire [STREAMS*BANK_W-1:0] stream_bank;
+  wire [STREAMS*ADDR_W-1:0] stream_addr;
+  wire [       STREAMS-1:0] stream_ready;
+  wire [STREAMS*PAIR_W-1:0] stream_data;
+  reg                       stream_req_q;
+  reg  [        TURN_W-1:0] stream_req_index_q;
+  reg  [        BANK_W-1:0] stream_req_bank_q;
+  reg  [        ADDR_W-1:0] stream_req_addr_q;
+  reg                       stream_ret_q;
+  reg  [        TURN_W-1:0] stream_ret_index_q;
+  reg  [        BANK_W-1:0] stream_ret_bank_q;
+  reg  [        WORD_W-1:0] stream_word;
+
+  wire [        ADDR_W-1:0] gather_words = gather_start_mode ? SYMBOL_HALF_WORDS : BIT_HALF_WORDS;
+
   genvar g;
+  generate
+    for (g = 0; g < LANES; g = g + 1) begin : g_lane_walk
+      assign stream_start[g] = lane_start[g];
+      assign stream_start_bank[g*BANK_W+:BANK_W] = lane_start_bank[g*BANK_W+:BANK_W];
+      assign stream_start_base[g*ADDR_W+:ADDR_W] = INVERSE_BASE;
+      assign stream_start_words[g*ADDR_W+:ADDR_W] = lane_start_mode[g] ? SYMBOL_WORDS : BIT_WORDS;
+      assign stream_start_pair[g] = !lane_start_mode[g];
+      assign stream_take[g] = lane_rd[g];
+    end
+  endgenerate
+
+  assign stream_start[GATHER_LOW] = gather_start;
+  assign stream_start_bank[GATHER_LOW*BANK_W+:BANK_W] = gather_start_bank;
+  assign stream_start_base[GATHER_LOW*ADDR_W+:ADDR_W] = {ADDR_W{1'b0}};
+  assign stream_start_words[GATHER_LOW*ADDR_W+:ADDR_W] = gather_words;
+  assign stream_start_pair[GATHER_LOW] = !gather_start_mode;
+  assign stream_take[GATHER_LOW] = gather_rd;
+
+  assign stream_start[GATHER_HIGH] = gather_start;
+  assign stream_start_bank[GATHER_HIGH*BANK_W+:BANK_W] = gather_start_bank;
+  assign stream_start_base[GATHER_HIGH*ADDR_W+:ADDR_W] = gather_words;
+  assign stream_start_words[GATHER_HIGH*ADDR_W+:ADDR_W] = gather_words;
+  assign stream_start_pair[GATHER_HIGH] = !gather_start_mode;
+  assign stream_take[GATHER_HIGH] = gather_rd;
+
+  generate
+    for (g = 0; g < STREAMS; g = g + 1) begin : g_stream
+      pfd_ilv_stream u_stream (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .start      (stream_start[g]),
+          .start_bank (stream_start_bank[g*BANK_W+:BANK_W]),
+          .start_base (stream_start_base[g*ADDR_W+:ADDR_W]),
+          .start_words(stream_start_words[g*ADDR_W+:ADDR_W]),
+          .start_pair (stream_start_pair[g]),
+          .turn       (turn_q == g),
+          .want       (stream_want[g]),
+          .read_bank  (stream_bank[g*BANK_W+:BANK_W]),
+          .read_addr  (stream_addr[g*ADDR_W+:ADDR_W]),
+          .fill_valid (stream_ret_q && stream_ret_index_q == g),
+          .fill_word  (stream_word),
+          .ready      (stream_ready[g]),
+          .take       (stream_take[g]),
+          .data       (stream_data[g*PAIR_W+:PAIR_W])
+      );
+    end
+  endgenerate
+
+  // turns rotate every cycle, so two streams never meet on one port
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_q             <= {TURN_W{1'b0}};
+      stream_req_q       <= 1'b0;
+      stream_req_index_q <= {TURN_W{1'b0}};
+      stream_req_bank_q  <= {BANK_W{1'b0}};
+      stream_req_addr_q  <= {ADDR_W{1'b0}};
+      stream_ret_q       <= 1'b0;
+      stream_ret_index_q <= {TURN_W{1'b0}};
+      stream_ret_bank_q  <= {BANK_W{1'b0}};
+    end else begin
+      turn_q             <= turn_q + 1'b1;
+      stream_req_q       <= stream_want[turn_q];
+      stream_req_index_q <= turn_q;
+      stream_req_bank_q  <= stream_bank[turn_q*BANK_W+:BANK_W];
+      stream_req_addr_q  <= stream_addr[turn_q*ADDR_W+:ADDR_W];
+      stream_ret_q       <= stream_req_q;
+      stream_ret_index_q <= stream_req_index_q;
+      stream_ret_bank_q  <= stream_req_bank_q;
+    end
+  end
+
+  // banks
+  wire [WORD_W-1:0] write_word = load_flush_q ? load_word_q : build_wdata;
+
   generate
     for (g = 0; g < PFD_BANKS; g = g + 1) begin : g_bank
       pfd_ilv_bank #(
           .BANK(g)
       ) u_bank (
-          .clk            (clk),
-          .rst_n          (rst_n),
-          .build_active   (build_active),
-          .build_bank     (build_bank),
-          .build_fwd_en   (build_fwd_en),
-          .build_fwd_we   (build_fwd_we),
-          .build_fwd_addr (build_fwd_addr),
-          .build_fwd_wdata(build_fwd_wdata),
-          .build_inv_en   (build_inv_en),
-          .build_inv_we   (build_inv_we),
-          .build_inv_addr (build_inv_addr),
-          .build_inv_wdata(build_inv_wdata),
-          .load_valid     (load_write),
-          .load_bank      (load_bank_q),
-          .load_sel       (load_sel),
-          .load_addr      (load_place[FWD_ADDR_W-1:0]),
-          .load_wdata     (ctl_perm_wdata),
-          .gather_rd      (gather_rd),
-          .gather_bank    (gather_bank),
-          .gather_addr    (gather_addr),
-          .lane_rd        (lane_rd),
-          .lane_bank      (lane_bank),
-          .lane_addr      (lane_addr),
-          .fwd_rdata      (bank_fwd_rdata[g*FWD_W+:FWD_W]),
-          .fwd_perr       (bank_fwd_perr[g]),
-          .inv_rdata      (bank_inv_rdata[g*INV_W+:INV_W]),
-          .inv_perr       (bank_inv_perr[g])
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .build_en    (build_en),
+          .build_bank  (build_bank),
+          .build_we    (build_we),
+          .build_addr  (build_addr),
+          .load_en     (load_flush_q),
+          .load_bank   (load_flush_bank_q),
+          .load_addr   (load_flush_addr_q),
+          .write_word  (write_word),
+          .stream_en   (stream_req_q),
+          .stream_bank (stream_req_bank_q),
+          .stream_addr (stream_req_addr_q),
+          .rdata       (bank_rdata[g*WORD_W+:WORD_W]),
+          .perr        (bank_perr[g]),
+          .read_inverse(bank_read_inverse[g])
       );
     end
   endgenerate
 
-  // read data back to each reader, selected by the bank of its last read
-  reg     [LANES*BANK_W-1:0] lane_read_bank_q;
-  reg     [      BANK_W-1:0] gather_read_bank_q;
-  integer                    l;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lane_read_bank_q   <= {(LANES * BANK_W) {1'b0}};
-      gather_read_bank_q <= {BANK_W{1'b0}};
-    end else begin
-      for (l = 0; l < LANES; l = l + 1) begin
-        if (lane_rd[l]) begin
-          lane_read_bank_q[l*BANK_W+:BANK_W] <= lane_bank[l*BANK_W+:BANK_W];
-        end
-      end
-      if (gather_rd) begin
-        gather_read_bank_q <= gather_bank;
-      end
-    end
-  end
-
+  // read data: one bus for the streams, one for the builder
   always @* begin
-    lane_data       = {(LANES * INV_W) {1'b0}};
-    gather_data     = {FWD_W{1'b0}};
-    build_fwd_rdata = {FWD_W{1'b0}};
-    build_inv_rdata = {INV_W{1'b0}};
-    build_fwd_perr  = 1'b0;
-    build_inv_perr  = 1'b0;
-    for (b = 0; b < PFD_BANKS; b = b + 1) begin
-      for (l = 0; l < LANES; l = l + 1) begin
-        if (lane_read_bank_q[l*BANK_W+:BANK_W] == b[BANK_W-1:0]) begin
-          lane_data[l*INV_W+:INV_W] = lane_data[l*INV_W+:INV_W] | bank_inv_rdata[b*INV_W+:INV_W];
-        end
-      end
-      if (gather_read_bank_q == b[BANK_W-1:0]) begin
-        gather_data = gather_data | bank_fwd_rdata[b*FWD_W+:FWD_W];
+    stream_word = bank_rdata[0+:WORD_W];
+    build_rdata = bank_rdata[0+:WORD_W];
+    build_perr  = 1'b0;
+    for (b = 1; b < PFD_BANKS; b = b + 1) begin
+      if (stream_ret_bank_q == b[BANK_W-1:0]) begin
+        stream_word = bank_rdata[b*WORD_W+:WORD_W];
       end
       if (build_bank == b[BANK_W-1:0]) begin
-        build_fwd_rdata = build_fwd_rdata | bank_fwd_rdata[b*FWD_W+:FWD_W];
-        build_inv_rdata = build_inv_rdata | bank_inv_rdata[b*INV_W+:INV_W];
-        build_fwd_perr  = build_fwd_perr | bank_fwd_perr[b];
-        build_inv_perr  = build_inv_perr | bank_inv_perr[b];
+        build_rdata = bank_rdata[b*WORD_W+:WORD_W];
+      end
+    end
+    for (b = 0; b < PFD_BANKS; b = b + 1) begin
+      if (build_bank == b[BANK_W-1:0]) begin
+        build_perr = build_active && bank_perr[b];
       end
     end
   end
@@ -343,11 +421,15 @@ module pfd_ilv_perm (
     end
   end
 
-  assign bank_hold  = hold;
-  assign perm_busy  = build_active || build_done || commit_pending_q;
-  assign perm_valid = valid_q;
-  assign perm_kind  = kind_q;
-  assign perm_fail  = fail_q;
-  assign perr       = |{bank_fwd_perr, bank_inv_perr};
+  assign lane_ready   = stream_ready[LANES-1:0];
+  assign lane_data    = stream_data[0+:LANES*PAIR_W];
+  assign gather_ready = stream_ready[GATHER_LOW] && stream_ready[GATHER_HIGH];
+  assign gather_data  = stream_data[GATHER_LOW*PAIR_W+:2*PAIR_W];
+  assign bank_hold    = hold;
+  assign perm_busy    = build_active || build_done || commit_pending_q;
+  assign perm_valid   = valid_q;
+  assign perm_kind    = kind_q;
+  assign perm_fail    = fail_q;
+  assign perr         = |bank_perr;
 
 endmodule
