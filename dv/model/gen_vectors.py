@@ -6,6 +6,7 @@ import json
 import math
 import os
 import pathlib
+import re
 import sys
 
 # the solver's 4x4 systems run many times slower with threaded BLAS on a busy machine
@@ -18,6 +19,7 @@ import pfd_bittrue as bt
 import pfd_link as link
 
 CASES = pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases"
+INTERFACE = pathlib.Path(__file__).resolve().parents[2] / "doc" / "interface.rst"
 
 
 # hex helpers
@@ -291,9 +293,14 @@ def payload_words(hard):
 
 # whole jobs
 
-ADDR = {"CTRL": 0x004, "STATUS": 0x008, "DESC0": 0x020, "DESC1": 0x024, "DESC2": 0x028, "PUSH": 0x038,
-        "PIVOT_FLOOR": 0x040, "PERM_CTRL": 0x050, "PERM_DATA": 0x054, "PERM_COMMIT": 0x058,
-        "PERM_VALID": 0x05C, "CNT_JOBS": 0x070, "CNT_CRC_FAIL": 0x074, "CNT_PIVOT": 0x078, "CNT_SAT": 0x07C}
+ADDR = {"CTRL": 0x004, "STATUS": 0x008, "IRQ_STATUS": 0x00C, "ABORT": 0x014, "DESC0": 0x020, "DESC1": 0x024,
+        "DESC2": 0x028, "PUSH": 0x038, "PIVOT_FLOOR": 0x040, "PERM_CTRL": 0x050, "PERM_DATA": 0x054,
+        "PERM_COMMIT": 0x058, "PERM_VALID": 0x05C, "CNT_JOBS": 0x070, "CNT_CRC_FAIL": 0x074,
+        "CNT_PIVOT": 0x078, "CNT_SAT": 0x07C}
+
+RESPONSES = {"OKAY": 0, "SLVERR": 2}
+TABLE_LENGTHS = {"bit": 2 * bt.N, "symbol": bt.N}
+TABLE_KINDS = {"bit": 0, "symbol": 1}
 
 STATUS_CODES = {"OK": 0, "CRC": 1, "INVALID": 2, "ABORTED": 3, "MALFORMED": 4, "MISSING": 5,
                 "TIMEOUT": 6, "WATCHDOG": 7, "PARITY": 8}
@@ -342,6 +349,121 @@ def descriptor_valid(settings):
         return False
     banks = [settings["banks_list"][u] for u in active]
     return len(set(banks)) == len(banks)
+
+
+def build_cycles():
+    """Cycles of a table build by kind, as the interface specification states them."""
+    text = " ".join(INTERFACE.read_text().split())
+    found = re.search(r"takes ([0-9,]+) cycles for a bit table and ([0-9,]+) for a symbol table", text)
+    if not found:
+        raise SystemExit(f"{INTERFACE}: no build time of a table commit")
+    return {"bit": int(found.group(1).replace(",", "")), "symbol": int(found.group(2).replace(",", ""))}
+
+
+def perm_valid_read(bank_state):
+    """PERM_VALID as expected: every valid flag, and the kind of each valid bank."""
+    value, bits = 0, 0xFFFF
+    for bank, (valid, kind) in bank_state.items():
+        if valid:
+            value |= 1 << bank | kind << (16 + bank)
+            bits |= 1 << (16 + bank)
+    return ("R", ADDR["PERM_VALID"], bits, value)
+
+
+def table_load(writes, bank_state, bank, kind, entries):
+    writes.append(("W", ADDR["PERM_CTRL"], bank | TABLE_KINDS[kind] << 4))
+    bank_state[bank] = (False, TABLE_KINDS[kind])
+    writes.extend(("W", ADDR["PERM_DATA"], int(entry) & 0x7FF) for entry in entries)
+
+
+def table_commit(writes, bank_state, bank, kind, entries, busy_cycles=None):
+    """A valid table, committed; with busy_cycles, the build is checked against the stated time."""
+    table_load(writes, bank_state, bank, kind, entries)
+    writes.append(("W", ADDR["PERM_COMMIT"], 1))
+    if busy_cycles is not None:
+        writes.append(("R", ADDR["STATUS"], 1 << 16, 1 << 16))
+        writes.append(("E", ADDR["PERM_DATA"], 0, RESPONSES["SLVERR"]))
+        writes.append(("E", ADDR["PERM_CTRL"], (bank + 1) % 16, RESPONSES["SLVERR"]))
+        writes.append(("E", ADDR["PERM_COMMIT"], 1, RESPONSES["SLVERR"]))
+        writes.append(("R", ADDR["IRQ_STATUS"], 1 << 2, 1 << 2))
+        writes.append(("W", ADDR["IRQ_STATUS"], 1 << 2))
+        writes.append(("D", busy_cycles))
+        writes.append(("R", ADDR["STATUS"], 1 << 16, 0))
+    writes.append(("P", ADDR["STATUS"], 1 << 16, 0))
+    bank_state[bank] = (True, TABLE_KINDS[kind])
+    writes.append(perm_valid_read(bank_state))
+
+
+def table_broken(writes, bank_state, bank, kind, entries):
+    """A table that is no permutation: the build must leave the bank invalid and flag the failure."""
+    table_load(writes, bank_state, bank, kind, entries)
+    writes.append(("E", ADDR["PERM_COMMIT"], 1, RESPONSES["OKAY"]))
+    writes.append(("P", ADDR["STATUS"], 1 << 16, 0))
+    writes.append(perm_valid_read(bank_state))
+    writes.append(("R", ADDR["IRQ_STATUS"], 1 << 5, 1 << 5))
+    writes.append(("W", ADDR["IRQ_STATUS"], 1 << 5))
+    writes.append(("R", ADDR["IRQ_STATUS"], 1 << 5, 0))
+
+
+def bank_checks(rng, writes, bank_state):
+    """Every bank as a bit table, then as a symbol table, then three tables that fail their check."""
+    cycles = build_cycles()
+    bit_tables = {}
+    for kind in ("bit", "symbol"):
+        for bank in range(16):
+            entries = link.random_permutation(rng, TABLE_LENGTHS[kind])
+            if kind == "bit":
+                bit_tables[bank] = entries
+            table_commit(writes, bank_state, bank, kind, entries, cycles[kind] if bank == 0 else None)
+    twice = link.random_permutation(rng, TABLE_LENGTHS["bit"])
+    twice[7] = twice[1500]
+    table_broken(writes, bank_state, 2, "bit", twice)
+    # one entry short, and the old last entry of the bank cannot complete it either
+    short = link.random_permutation(rng, TABLE_LENGTHS["bit"])
+    if short[-1] == bit_tables[5][-1]:
+        short[[0, -1]] = short[[-1, 0]]
+    table_broken(writes, bank_state, 5, "bit", short[:-1])
+    outside = link.random_permutation(rng, TABLE_LENGTHS["symbol"])
+    outside[300] = TABLE_LENGTHS["symbol"] + 5
+    table_broken(writes, bank_state, 9, "symbol", outside)
+
+
+def register_steps(steps, writes, bank_state, rng, loaded_banks):
+    """Register steps of a job description, in order."""
+    for step in steps:
+        if "write" in step:
+            response = RESPONSES[step.get("response", "OKAY")]
+            writes.append(("E", ADDR[step["write"]], int(str(step.get("data", 0)), 0), response))
+        elif "read" in step:
+            writes.append(("R", ADDR[step["read"]], int(str(step["mask"]), 0), int(str(step["value"]), 0)))
+        elif "abort" in step:
+            tags = step["abort"] if isinstance(step["abort"], list) else [step["abort"]]
+            writes.extend(("W", ADDR["ABORT"], int(tag) & 0xFF) for tag in tags)
+        elif "wait" in step:
+            writes.append(("S", step["wait"], int(step.get("arg", 0))))
+        elif "delay" in step:
+            writes.append(("D", int(step["delay"])))
+        elif "perm_valid" in step:
+            writes.append(perm_valid_read(bank_state))
+        elif "load_bank" in step:
+            bank = int(step["load_bank"])
+            kind = step.get("table", "bit")
+            entries = link.random_permutation(rng, TABLE_LENGTHS[kind])
+            table_commit(writes, bank_state, bank, kind, entries)
+            if kind == "bit":
+                loaded_banks[bank] = entries
+            else:
+                loaded_banks.pop(bank, None)
+        else:
+            raise SystemExit(f"unknown register step {step}")
+
+
+def register_line(kind, *fields):
+    if kind == "S":
+        return f"S {fields[0]} {fields[1]:x}"
+    if kind == "D":
+        return f"D {fields[0]:x}"
+    return f"{kind} {fields[0]:03x} {' '.join(format(f, 'x') for f in fields[1:])}"
 
 
 def stream_lines(samples_with_prefix, number, truncate=None, bad_check=False):
@@ -426,9 +548,12 @@ def generate_top(case, seed, out):
     counters = {"jobs": 0, "crc_fail": 0, "pivot": 0, "sat": 0}
     counters_known = True
     loaded_banks = {}
+    bank_state = {}
 
     writes.append(("W", ADDR["PIVOT_FLOOR"], int(case.get("pivot_floor", 64))))
     writes.append(("W", ADDR["CTRL"], 1))
+    if case.get("bank_checks", False):
+        bank_checks(rng, writes, bank_state)
 
     for job in case["jobs"]:
         settings = job_settings(job, defaults)
@@ -449,8 +574,13 @@ def generate_top(case, seed, out):
                     writes.extend(("W", ADDR["PERM_DATA"], int(entry)) for entry in loaded_banks[bank])
                     writes.append(("W", ADDR["PERM_COMMIT"], 1))
                     writes.append(("P", ADDR["STATUS"], 1 << 16, 0))
+                    bank_state[bank] = (True, TABLE_KINDS["bit"])
                 tables[u] = loaded_banks[bank]
-        writes.extend(("W", address, value) for address, value in descriptor_writes(settings))
+        job_writes = descriptor_writes(settings)
+        writes.extend(("W", address, value) for address, value in job_writes[:-1])
+        register_steps(settings.get("before_push", []), writes, bank_state, rng, loaded_banks)
+        writes.append(("W",) + job_writes[-1])
+        register_steps(settings.get("after_push", []), writes, bank_state, rng, loaded_banks)
         valid = descriptor_valid(settings)
 
         # block
@@ -466,7 +596,7 @@ def generate_top(case, seed, out):
             for k in (range(bt.N) if subcarriers == "all" else subcarriers):
                 h.re[k, int(u), :] = 0
                 h.im[k, int(u), :] = 0
-        send = settings.get("send_blocks", True)
+        send = settings.get("send_blocks", True) and inject != "abort_queued"
         if send:
             for a in range(bt.NA):
                 if (antennas >> a) & 1:
@@ -488,6 +618,11 @@ def generate_top(case, seed, out):
         if not valid:
             status.append((word0 | STATUS_CODES["INVALID"] << 8, users, 0, 0, [0xFFFFFFFF] * 4))
             summary.append(f"job {tag}: INVALID")
+            counters["jobs"] += 1
+            continue
+        if inject == "abort_queued":
+            status.append((word0 | STATUS_CODES["ABORTED"] << 8, users, 0, 0, [0xFFFFFFFF, 0xFF, 0, 0]))
+            summary.append(f"job {tag}: aborted before it binds")
             counters["jobs"] += 1
             continue
         if inject in ("short_antenna", "missing_antenna", "bad_check"):
@@ -539,8 +674,7 @@ def generate_top(case, seed, out):
                        f" s {result['s']} eh {block['eh']} n0 {n0}")
 
     # files
-    write_lines(out / "regs.txt", [f"{kind} {fields[0]:03x} {' '.join(format(f, 'x') for f in fields[1:])}"
-                                   for kind, *fields in writes])
+    write_lines(out / "regs.txt", [register_line(*entry) for entry in writes])
     for a in range(bt.NA):
         write_lines(out / f"ant{a}.hex", ports[a])
     write_lines(out / "est.hex", estimates)
