@@ -5,15 +5,13 @@ module tb_top;
   localparam int Ports = 5;
   localparam int EstPort = 4;
   localparam int MaxJobs = 64;
-  localparam int MaxRegisterLines = 70000;
+  localparam int MaxRegisterLines = 120000;
   localparam int PollLimit = 20000;
   localparam int DrainLimit = 50000;
   localparam int QuietCycles = 300;
   localparam int StrayPrefix = 64;
   localparam int EstBeats = 1 + PFD_N * PFD_PAIRS;
-
-  // the spec leaves the counting convention of the retirement cycle count open
-  localparam int CycleTolerance = 2;
+  localparam int SettleCycles = 200;
 
   localparam logic [11:0] AddrId = 12'h000;
   localparam logic [11:0] AddrCtrl = 12'h004;
@@ -312,8 +310,25 @@ module tb_top;
   int aborted_start[int];
   int aborted_length[int];
   int job_packets_expected[MaxJobs];
+  int job_packets_got[MaxJobs];
 
   // register sequence of the MAC
+  localparam byte LineWrite = 8'd0;
+  localparam byte LinePoll = 8'd1;
+  localparam byte LineWriteResponse = 8'd2;
+  localparam byte LineRead = 8'd3;
+  localparam byte LineDelay = 8'd4;
+  localparam byte LineSync = 8'd5;
+
+  // events of sync lines
+  localparam int EventReleaseInputs = 0;
+  localparam int EventReleaseStatus = 1;
+  localparam int EventIterating = 2;
+  localparam int EventRunning = 3;
+  localparam int EventTaken = 4;
+  localparam int EventRetired = 5;
+  localparam int EventRecords = 6;
+
   int register_lines = 0;
   byte register_kind[MaxRegisterLines];
   logic [11:0] register_address[MaxRegisterLines];
@@ -325,6 +340,22 @@ module tb_top;
   // beats {tdata, tuser, tlast} of each input port
   logic [57:0] port_file[Ports][$];
   logic [57:0] port_beats[Ports][$];
+
+  // job whose block each beat belongs to, -1 for none
+  int port_owner_file[Ports][$];
+  int port_owner[Ports][$];
+
+  // the job's last input beat, taken on a port it binds before its retirement and any abort
+  int job_last_beat[MaxJobs];
+  int abort_cycle[MaxJobs];
+
+  // the job's sch_retire_valid pulse and sch_retire_cycles, and the jobs taken in order
+  int job_retire_cycle[MaxJobs];
+  int job_retire_value[MaxJobs];
+  int taken_jobs[$];
+  bit job_skipped[MaxJobs];
+  int take_next = 0;
+  int retire_next = 0;
   bit port_go[Ports];
   int unsigned port_random[Ports];
   int port_stalls[Ports];
@@ -335,6 +366,14 @@ module tb_top;
   bit aligned_blocks = 1'b0;
   int block_period = 0;
   bit push_after_record = 1'b0;
+  bit registers_with_blocks = 1'b0;
+  bit hold_inputs = 1'b0;
+  bit hold_status = 1'b0;
+  int status_limit = -1;
+  bit antennas_after_estimates = 1'b0;
+  bit registers_done = 1'b0;
+  int pushes = 0;
+  int records_got = 0;
   int period_origin = -1;
   int est_done_job = -1;
 
@@ -437,13 +476,22 @@ module tb_top;
     logic [24:0] user;
     logic last;
     int number;
+    int owner = -1;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
     while ($fgets(
         line, fd
     ) != 0) begin
       if ($sscanf(line, "%h %h %h", data, user, last) != 3) continue;
+      // a start beat with a wrong check is a beat inside a block, which no job binds
+      if (user[0]) begin
+        owner = -1;
+        if (user[24:17] == number_check(user[16:1]) && job_of_number.exists(int'(user[16:1]))) begin
+          owner = job_of_number[int'(user[16:1])];
+        end
+      end
       port_file[port].push_back({data, user, last});
+      port_owner_file[port].push_back(owner);
       if (user[0]) begin
         number = int'(user[16:1]);
         check(job_of_number.exists(number), $sformatf(
@@ -467,6 +515,7 @@ module tb_top;
   task automatic load_registers();
     string line;
     string kind;
+    string event_name;
     int fd;
     int fields;
     logic [31:0] address;
@@ -478,18 +527,46 @@ module tb_top;
         line, fd
     ) != 0) begin
       // one format per kind, because a conversion left over ends the scan as end of input
-      if (line.len() > 0 && line[0] == "P") begin
-        fields = $sscanf(line, "%s %h %h %h", kind, address, first, second);
-        if (fields != 4) continue;
-      end else begin
-        fields = $sscanf(line, "%s %h %h", kind, address, first);
-        if (fields != 3) continue;
+      if (line.len() < 2) continue;
+      if (register_lines >= MaxRegisterLines) begin
+        $fatal(1, "more than %0d register lines", MaxRegisterLines);
       end
-      if (register_lines >= MaxRegisterLines) continue;
-      register_kind[register_lines] = (kind == "P") ? 8'd1 : 8'd0;
+      first  = 32'd0;
+      second = 32'd0;
+      case (line[0])
+        "P", "E", "R": fields = $sscanf(line, "%s %h %h %h", kind, address, first, second) - 4;
+        "W": fields = $sscanf(line, "%s %h %h", kind, address, first) - 3;
+        "D": begin
+          fields  = $sscanf(line, "%s %h", kind, first) - 2;
+          address = 32'd0;
+        end
+        "S": begin
+          fields = $sscanf(line, "%s %s %h", kind, event_name, first) - 3;
+          case (event_name)
+            "release_inputs": address = EventReleaseInputs;
+            "release_status": address = EventReleaseStatus;
+            "iterating": address = EventIterating;
+            "running": address = EventRunning;
+            "taken": address = EventTaken;
+            "retired": address = EventRetired;
+            "records": address = EventRecords;
+            default: $fatal(1, "regs.txt: unknown event in %s", line);
+          endcase
+        end
+        default: fields = -1;
+      endcase
+      if (fields != 0) $fatal(1, "regs.txt: cannot read the line %s", line);
+      case (line[0])
+        "P": register_kind[register_lines] = LinePoll;
+        "E": register_kind[register_lines] = LineWriteResponse;
+        "R": register_kind[register_lines] = LineRead;
+        "D": register_kind[register_lines] = LineDelay;
+        "S": register_kind[register_lines] = LineSync;
+        default: register_kind[register_lines] = LineWrite;
+      endcase
       register_address[register_lines] = address[11:0];
-      register_data[register_lines] = (kind == "P") ? second : first;
-      register_mask[register_lines] = (kind == "P") ? first : 32'hffff_ffff;
+      register_data[register_lines] = (line[0] == "P" || line[0] == "R") ? second : first;
+      register_mask[register_lines] = (line[0] == "P" || line[0] == "R") ? first : second;
       register_lines++;
     end
     $fclose(fd);
@@ -526,10 +603,15 @@ module tb_top;
   endtask
 
   // radio and estimator: one source per input port, with random gaps between beats
-  function automatic void beat_accepted(input int port, input logic [57:0] beat);
+  function automatic void beat_accepted(input int port, input logic [57:0] beat, input int owner);
     logic [24:0] user = beat[25:1];
     port_accepted[port]++;
     last_activity = cycle;
+    if (owner >= 0 && owner < MaxJobs && (port == EstPort || job_antennas[owner][port]) &&
+        abort_cycle[owner] < 0 &&
+        !(job_retire_cycle[owner] >= 0 && cycle > job_retire_cycle[owner])) begin
+      job_last_beat[owner] = cycle;
+    end
     if (user[0] && user[24:17] == number_check(user[16:1])) port_number[port] = user[16:1];
     if (beat[0]) block_end[65536*port+int'(port_number[port])] = cycle;
     if (beat[0] && port == EstPort && job_of_number.exists(int'(port_number[port]))) begin
@@ -540,10 +622,18 @@ module tb_top;
   // with aligned blocks, an antenna block starts only when the previous job's estimates are in,
   // as a radio and an estimator that deliver one block per period would
   // with a block period, job j's blocks start no earlier than j periods after the first start
+  // with the registers played beside the blocks, a job's blocks wait for its push
+  // with antennas after estimates, a job's antenna blocks start once its estimates are in
   function automatic bit block_may_start(input int port, input logic [57:0] beat);
     int job;
+    if (beat[1] && hold_inputs) return 1'b0;
     if (!beat[1] || !job_of_number.exists(int'(beat[17:2]))) return 1'b1;
     job = job_of_number[int'(beat[17:2])];
+    if (registers_with_blocks && job >= pushes) return 1'b0;
+    if (antennas_after_estimates && port != EstPort &&
+        !block_end.exists(65536 * EstPort + int'(beat[17:2]))) begin
+      return 1'b0;
+    end
     if (block_period > 0) begin
       if (period_origin < 0) period_origin = cycle;
       if (cycle < period_origin + job * block_period) return 1'b0;
@@ -560,8 +650,9 @@ module tb_top;
         port_stalls[port]++;
       end else begin
         if (in_valid[port]) begin
-          beat_accepted(port, port_beats[port][0]);
+          beat_accepted(port, port_beats[port][0], port_owner[port][0]);
           void'(port_beats[port].pop_front());
+          void'(port_owner[port].pop_front());
         end
         port_random[port] = next_random(port_random[port]);
         if (port_go[port] && port_beats[port].size() > 0 &&
@@ -625,6 +716,13 @@ module tb_top;
     s_axi_bready = 1'b0;
     last_activity = cycle;
     axil_busy = 1'b0;
+    if (address == AddrAbort && response === RespOkay) begin
+      for (int job = 0; job < pushes && job < MaxJobs; job++) begin
+        if (abort_cycle[job] < 0 && (data[8] || job_tag[job] == int'(data[7:0]))) begin
+          abort_cycle[job] = cycle;
+        end
+      end
+    end
     if (trace_axil)
       $display("%0d: write %03h <= %h (%b), response %0d", cycle, address, data, strobes, response);
   endtask
@@ -769,6 +867,7 @@ module tb_top;
                                    beat == 0 ? start_tuser(number) : 25'd0,
                                    beat == length - 1
                                    });
+        port_owner[port].push_back(-1);
       end
       stalls_before[port] = port_stalls[port];
       port_go[port] = 1'b1;
@@ -787,8 +886,6 @@ module tb_top;
   endtask
 
   // MAC: the register sequence of the vectors, with table checks
-  int pushes = 0;
-  int records_got = 0;
 
   task automatic play_registers();
     logic [31:0] data;
@@ -798,55 +895,147 @@ module tb_top;
     bit commit_pending = 1'b0;
     int polls;
     for (int line = 0; line < register_lines; line++) begin
-      if (register_kind[line] == 8'd0) begin
-        if (register_address[line] == AddrPush && pushes == 0 && stray_block) begin
-          send_unqueued_block(16'(job_number[0]));
-        end
-        // with an empty queue at every push, a job may carry any block number
-        if (register_address[line] == AddrPush && push_after_record) begin
-          while (records_got < pushes) @(negedge clk);
-        end
-        write_expect(register_address[line], register_data[line], 4'hf, RespOkay);
-        case (register_address[line])
-          AddrPermCtrl: begin
-            bank = int'(register_data[line][3:0]);
-            kind = int'(register_data[line][4]);
-            axil_read(AddrPermValid, data, response);
-            check(
-                response === RespOkay && data[bank] === 1'b0, $sformatf(
-                "PERM_VALID %h after PERM_CTRL selects bank %0d, its flag must be clear", data, bank
-                ));
+      case (register_kind[line])
+        LineWrite: begin
+          if (register_address[line] == AddrPush && pushes == 0 && stray_block) begin
+            send_unqueued_block(16'(job_number[0]));
           end
-          AddrPermCommit: commit_pending = 1'b1;
-          AddrPush: begin
+          // with an empty queue at every push, a job may carry any block number
+          if (register_address[line] == AddrPush && push_after_record) begin
+            while (records_got < pushes) @(negedge clk);
+          end
+          write_expect(register_address[line], register_data[line], 4'hf, RespOkay);
+          case (register_address[line])
+            AddrPermCtrl: begin
+              bank = int'(register_data[line][3:0]);
+              kind = int'(register_data[line][4]);
+              axil_read(AddrPermValid, data, response);
+              check(response === RespOkay && data[bank] === 1'b0, $sformatf(
+                    "PERM_VALID %h after PERM_CTRL selects bank %0d, its flag must be clear",
+                    data,
+                    bank
+                    ));
+            end
+            AddrPermCommit: commit_pending = 1'b1;
+            AddrPush: begin
+              pushes++;
+              $display("%0d: job %0d pushed", cycle, pushes);
+            end
+            default: ;
+          endcase
+        end
+        LinePoll: begin
+          polls = 0;
+          do begin
+            axil_read(register_address[line], data, response);
+            polls++;
+          end while (((data & register_mask[line]) !== register_data[line]) && polls < PollLimit);
+          check(polls < PollLimit, $sformatf(
+                "poll of %03h for %h under %h never matched (last %h)",
+                register_address[line],
+                register_data[line],
+                register_mask[line],
+                data
+                ));
+          if (commit_pending) begin
+            axil_read(AddrPermValid, data, response);
+            check(response === RespOkay && data[bank] === 1'b1 && data[16+bank] === 1'(kind),
+                  $sformatf("PERM_VALID %h after the build of bank %0d (kind %0d)", data, bank, kind
+                  ));
+            commit_pending = 1'b0;
+            $display("%0d: permutation bank %0d loaded", cycle, bank);
+          end
+        end
+        LineWriteResponse: begin
+          write_expect(register_address[line], register_data[line], 4'hf,
+                       register_mask[line][1:0]);
+          if (register_address[line] == AddrPush && register_mask[line][1:0] == RespOkay) begin
             pushes++;
             $display("%0d: job %0d pushed", cycle, pushes);
           end
-          default: ;
-        endcase
-      end else begin
-        polls = 0;
-        do begin
-          axil_read(register_address[line], data, response);
-          polls++;
-        end while (((data & register_mask[line]) !== register_data[line]) && polls < PollLimit);
-        check(polls < PollLimit, $sformatf(
-              "poll of %03h for %h under %h never matched (last %h)",
-              register_address[line],
-              register_data[line],
-              register_mask[line],
-              data
-              ));
-        if (commit_pending) begin
-          axil_read(AddrPermValid, data, response);
-          check(response === RespOkay && data[bank] === 1'b1 && data[16+bank] === 1'(kind),
-                $sformatf("PERM_VALID %h after the build of bank %0d (kind %0d)", data, bank, kind
-                ));
-          commit_pending = 1'b0;
-          $display("%0d: permutation bank %0d loaded", cycle, bank);
+        end
+        LineRead: begin
+          read_expect(register_address[line], register_data[line], register_mask[line],
+                      $sformatf("register line %0d", line + 1));
+        end
+        LineDelay: repeat (int'(register_data[line])) @(negedge clk);
+        LineSync: sync_event(int'(register_address[line]), int'(register_data[line]));
+        default: ;
+      endcase
+    end
+    registers_done = 1'b1;
+  endtask
+
+  // a sync line of the register sequence
+  task automatic sync_event(input int event_code, input int argument);
+    int job;
+    case (event_code)
+      EventReleaseInputs: begin
+        hold_inputs = 1'b0;
+        $display("%0d: input blocks released", cycle);
+      end
+      EventReleaseStatus: begin
+        status_limit = argument > 0 ? argument : -1;
+        if (argument > 0) begin
+          $display("%0d: m_axis_status released for %0d records in all", cycle, argument);
+        end else begin
+          $display("%0d: m_axis_status released", cycle);
         end
       end
-    end
+      EventIterating, EventRunning: begin
+        if (!job_of_tag.exists(argument)) begin
+          $fatal(1, "sync line names tag %02x, which no job has", argument);
+        end
+        job = job_of_tag[argument];
+        if (event_code == EventIterating) begin
+`ifndef TB_TOP_NO_TAPS
+          while (!(u_taps.current_tag == argument && u_taps.ext_beats_of_job > 0)) @(negedge clk);
+`else
+          while (!block_end.exists(65536 * EstPort + job_number[job])) @(negedge clk);
+          repeat (8000) @(negedge clk);
+`endif
+          $display("%0d: job tag %02x iterates", cycle, argument);
+        end else begin
+          check(job_retire_cycle[job] < 0 && records_got <= job, $sformatf(
+                "job tag %02x retired before the register steps meant for its iterations ended",
+                argument));
+        end
+      end
+      EventTaken: begin
+`ifndef TB_TOP_NO_TAPS
+        while (taken_jobs.size() < argument) @(negedge clk);
+`endif
+        repeat (SettleCycles) @(negedge clk);
+`ifndef TB_TOP_NO_TAPS
+        check(taken_jobs.size() == argument, $sformatf(
+              "the case needs %0d jobs taken by the scheduler here, %0d were taken",
+              argument,
+              taken_jobs.size()
+              ));
+`endif
+      end
+      EventRetired: begin
+`ifndef TB_TOP_NO_TAPS
+        // a job aborted before the scheduler took it retires with no pulse
+        for (int earlier = 0; earlier < argument && earlier < job_count; earlier++) begin
+          while (job_retire_cycle[earlier] < 0 && !job_skipped[earlier] &&
+                 !(abort_cycle[earlier] >= 0 && earlier >= take_next)) begin
+            @(negedge clk);
+          end
+        end
+`else
+        for (int earlier = 0; earlier < argument && earlier < job_count; earlier++) begin
+          while (job_packets_got[earlier] < job_packets_expected[earlier]) @(negedge clk);
+        end
+`endif
+        repeat (SettleCycles) @(negedge clk);
+        $display("%0d: %0d jobs retired", cycle, argument);
+      end
+      EventRecords: begin
+        while (records_got < argument) @(negedge clk);
+      end
+      default: $fatal(1, "unknown sync event %0d", event_code);
+    endcase
   endtask
 
   // sinks with random backpressure
@@ -855,7 +1044,6 @@ module tb_top;
   int packets_got = 0;
   int packet_last_job = -1;
   int packet_last_iterations = 0;
-  int job_packets_got[MaxJobs];
   int job_last_bits[MaxJobs];
   int status_word = 0;
   bit status_valid_noted = 1'b0;
@@ -931,72 +1119,64 @@ module tb_top;
     if (packet_start.exists(key)) packets_got++;
   endtask
 
-  function automatic int last_input_of(input int job);
-    int last = -1;
-    int key;
-    for (int port = 0; port < Ports; port++) begin
-      if (port == EstPort || job_antennas[job][port]) begin
-        key = 65536 * port + job_number[job];
-        if (!block_end.exists(key)) return -1;
-        if (block_end[key] > last) last = block_end[key];
-      end
-    end
-    return last;
-  endfunction
-
-  // status word 3 against the cycles measured at the ports
+  // status word 3 against the job's last input beat and its retirement, and the bounds of the ports
   task automatic record_cycles(input int job);
     int code = int'(record_words[job][0][11:8]);
     int reported = int'(record_words[job][3]);
-    int last_input = last_input_of(job);
+    int last_input = job_last_beat[job];
     int to_status = status_first_valid[job] - last_input;
     int to_bits = job_last_bits[job] - last_input;
     int to_retire = -1;
-`ifndef TB_TOP_NO_TAPS
-    if (job < u_taps.retire_count && job < MaxJobs) begin
-      to_retire = u_taps.retire_cycle[job] - last_input;
-      check(u_taps.retire_value[job] == reported, $sformatf(
-            "job tag %02x: sch_retire_cycles %0d, status word 3 %0d",
+    bit completed = code == PFD_ST_OK || code == PFD_ST_CRC;
+    if (code == PFD_ST_INVALID || last_input < 0) begin
+      check(reported == 0, $sformatf(
+            "job tag %02x (status %0d) bound no input and reports %0d cycles, expected zero",
             job_tag[job],
-            u_taps.retire_value[job],
+            code,
             reported
             ));
-    end
-`endif
-    if (code == PFD_ST_INVALID) begin
-      check(reported == 0, $sformatf(
-            "INVALID job tag %02x reports %0d cycles, expected zero", job_tag[job], reported));
+      check(!completed, $sformatf(
+            "job tag %02x completed and none of its input beats was seen", job_tag[job]));
       return;
     end
-    if (code != PFD_ST_OK && code != PFD_ST_CRC) begin
-      $display("MEASURE job tag %02x: status code %0d, reported cycles %0d", job_tag[job], code,
-               reported);
-      return;
-    end
-    if (last_input < 0) begin
-      check(1'b0, $sformatf(
-            "job tag %02x completed and its input blocks were not all seen", job_tag[job]));
-      return;
-    end
-    $display(
-        "MEASURE job tag %02x: last input beat at cycle %0d, status record +%0d, last bit +%0d, reported %0d, retirement +%0d",
-        job_tag[job], last_input, to_status, to_bits, reported, to_retire);
-    check(reported + CycleTolerance >= to_bits && reported <= to_status + CycleTolerance, $sformatf(
-          "job tag %02x reports %0d cycles, the ports bound it to %0d .. %0d",
-          job_tag[job],
-          reported,
-          to_bits - CycleTolerance,
-          to_status + CycleTolerance
-          ));
-    if (to_retire >= 0) begin
-      check(reported >= to_retire - CycleTolerance && reported <= to_retire + CycleTolerance,
-            $sformatf(
-            "job tag %02x reports %0d cycles, retirement came %0d cycles after its last input",
+`ifndef TB_TOP_NO_TAPS
+    if (job_retire_cycle[job] >= 0) begin
+      to_retire = job_retire_cycle[job] - last_input;
+      check(job_retire_value[job] == reported, $sformatf(
+            "job tag %02x: sch_retire_cycles %0d, status word 3 %0d",
             job_tag[job],
+            job_retire_value[job],
+            reported
+            ));
+      check(reported == to_retire, $sformatf(
+            "job tag %02x (status %0d) reports %0d cycles, last input beat %0d and retirement %0d give %0d",
+            job_tag[job],
+            code,
             reported,
+            last_input,
+            job_retire_cycle[job],
             to_retire
             ));
+    end else begin
+      check(1'b0, $sformatf("record of job tag %02x with no retirement before it", job_tag[job]));
     end
+`endif
+    $display(
+        "MEASURE job tag %02x: status code %0d, last input beat at cycle %0d, status record +%0d, last bit +%0d, reported %0d, retirement +%0d",
+        job_tag[job], code, last_input, to_status, completed ? to_bits : -1, reported, to_retire);
+    check(reported <= to_status, $sformatf(
+          "job tag %02x reports %0d cycles, its record was offered %0d cycles after its last input beat",
+          job_tag[job],
+          reported,
+          to_status
+          ));
+    if (!completed) return;
+    check(job_last_bits[job] >= 0 && reported >= to_bits, $sformatf(
+          "job tag %02x reports %0d cycles, its last bit left %0d cycles after its last input beat",
+          job_tag[job],
+          reported,
+          to_bits
+          ));
     if (status_target > 0) begin
       check(to_status <= status_target, $sformatf(
             "job tag %02x: status record %0d cycles after the last input, target %0d",
@@ -1080,12 +1260,47 @@ module tb_top;
       sink_random = next_random(sink_random);
       m_axis_bits_tready <= sink_random % 100 >= stall_percent;
       sink_random = next_random(sink_random);
-      m_axis_status_tready <= sink_random % 100 >= stall_percent;
+      m_axis_status_tready <= (status_limit < 0 || PFD_STATUS_BEATS * records_got + status_word <
+                               PFD_STATUS_BEATS * status_limit) && sink_random % 100 >= stall_percent;
     end
   end
 
   int tap_missing = 0;
   int tap_errors = 0;
+
+`ifndef TB_TOP_NO_TAPS
+  // a take goes to the oldest pushed job after the last one taken that has not been aborted, and
+  // retirements follow the takes in order
+  always @(posedge clk) begin
+    int job;
+    if (rst_n) begin
+      if (u_dut.sch_bind_valid) begin
+        job = taken_jobs.size() > 0 ? taken_jobs[taken_jobs.size()-1] : -1;
+        check(job >= 0 && int'(u_dut.sch_bind_block) == job_number[job], $sformatf(
+              "block %0d announced after the take of job %0d", u_dut.sch_bind_block, job));
+      end
+      if (u_dut.sch_job_take) begin
+        while (take_next < job_count && abort_cycle[take_next] >= 0) begin
+          job_skipped[take_next] = 1'b1;
+          take_next++;
+        end
+        check(take_next < job_count, "pfd_sch takes a job and no job of the case is left");
+        taken_jobs.push_back(take_next);
+        take_next++;
+      end
+      if (u_dut.sch_retire_valid) begin
+        if (retire_next < taken_jobs.size() && taken_jobs[retire_next] < MaxJobs) begin
+          job = taken_jobs[retire_next];
+          job_retire_cycle[job] = cycle;
+          job_retire_value[job] = int'(u_dut.sch_retire_cycles);
+        end else begin
+          check(1'b0, "sch_retire_valid with no taken job left");
+        end
+        retire_next++;
+      end
+    end
+  end
+`endif
 
   // watchdogs
   task automatic report_state();
@@ -1193,6 +1408,7 @@ module tb_top;
   task automatic clear_run();
     for (int port = 0; port < Ports; port++) begin
       port_beats[port].delete();
+      port_owner[port].delete();
       port_go[port] = 1'b0;
       port_number[port] = 16'd0;
     end
@@ -1204,7 +1420,15 @@ module tb_top;
       job_packets_got[job] = 0;
       job_last_bits[job] = -1;
       status_first_valid[job] = -1;
+      job_last_beat[job] = -1;
+      abort_cycle[job] = -1;
+      job_retire_cycle[job] = -1;
+      job_retire_value[job] = 0;
+      job_skipped[job] = 1'b0;
     end
+    taken_jobs.delete();
+    take_next = 0;
+    retire_next = 0;
     packets_got = 0;
     packet_last_job = -1;
     packet_last_iterations = 0;
@@ -1230,6 +1454,11 @@ module tb_top;
     aligned_blocks = $test$plusargs("aligned_blocks");
     void'($value$plusargs("block_period=%d", block_period));
     push_after_record = $test$plusargs("push_after_record");
+    registers_with_blocks = $test$plusargs("registers_with_blocks");
+    hold_inputs = $test$plusargs("hold_inputs");
+    hold_status = $test$plusargs("hold_status");
+    if (hold_status) status_limit = 0;
+    antennas_after_estimates = $test$plusargs("antennas_after_estimates");
     case_name = vector_dir;
     for (int index = case_name.len() - 1; index >= 0; index--) begin
       if (case_name[index] == "/") begin
@@ -1266,6 +1495,10 @@ module tb_top;
     if (aligned_blocks) options = {options, ", antenna blocks aligned to the estimates"};
     if (block_period > 0) options = {options, $sformatf(", one block every %0d cycles", block_period)};
     if (push_after_record) options = {options, ", each push after the previous job's record"};
+    if (registers_with_blocks) options = {options, ", registers played beside the blocks"};
+    if (hold_inputs) options = {options, ", blocks held until released"};
+    if (hold_status) options = {options, ", m_axis_status stalled until released"};
+    if (antennas_after_estimates) options = {options, ", antenna blocks after the estimates"};
     if (reset_after_bits > 0) begin
       options = {options, $sformatf(", reset after %0d bit beats", reset_after_bits)};
     end
@@ -1294,12 +1527,18 @@ module tb_top;
 
       // MAC: registers, tables and jobs, then the blocks
       write_expect(AddrIrqEnable, 32'd1, 4'hf, RespOkay);
+      registers_done = 1'b0;
       if (push_after_record) begin
         // later pushes wait for records, so the blocks start with the first push
         fork
           play_registers();
         join_none
         wait (pushes > 0);
+      end else if (registers_with_blocks) begin
+        // each job's blocks wait for its push
+        fork
+          play_registers();
+        join_none
       end else begin
         play_registers();
       end
@@ -1314,6 +1553,7 @@ module tb_top;
       streams_at = cycle;
       for (int port = 0; port < Ports; port++) begin
         port_beats[port] = port_file[port];
+        port_owner[port] = port_owner_file[port];
         port_go[port] = 1'b1;
       end
       $display("%0d: blocks start on the input ports", cycle);
@@ -1323,6 +1563,7 @@ module tb_top;
     end while (reset_hit);
     $display("%0d: every record and packet has left (%0d cycles after the blocks started)", cycle,
              cycle - streams_at);
+    wait (registers_done);
     final_checks();
 
 `ifndef TB_TOP_NO_TAPS

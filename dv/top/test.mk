@@ -16,7 +16,11 @@ TOP_TESTS := eight-users:top_eight_users_cap1 \
 	target-eight-iterations:top_eight_users_cap8 \
 	six-users:top_6users \
 	real-time:top_real_time \
-	idle-gap:top_idle_gap
+	idle-gap:top_idle_gap \
+	status-cycles:top_status_cycles \
+	queue-full-abort:top_queue_full_abort \
+	queue-lap:top_queue_lap \
+	perm-banks:top_perm_banks
 
 # extra testbench arguments per test; the targets are the requirements' cycle counts
 TOP_ARGS_unqueued-block := +unqueued_block
@@ -27,6 +31,10 @@ TOP_ARGS_target-five-iterations := +bits_target=45000
 TOP_ARGS_target-eight-iterations := +status_target=70000
 TOP_ARGS_real-time := +block_period=72500 +status_target=70000 +max_cycles=900000
 TOP_ARGS_idle-gap := +push_after_record +block_period=60000
+TOP_ARGS_status-cycles := +antennas_after_estimates
+TOP_ARGS_queue-full-abort := +registers_with_blocks +hold_inputs +hold_status
+TOP_ARGS_queue-lap := +registers_with_blocks +hold_inputs +hold_status
+TOP_ARGS_perm-banks := +registers_with_blocks +max_cycles=2000000
 
 TOP_NAMES := $(foreach t,$(TOP_TESTS),$(word 1,$(subst :, ,$(t))))
 TESTS += $(foreach n,$(TOP_NAMES),top-$(n)-sim top-$(n)-verilator)
