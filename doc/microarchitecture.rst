@@ -409,13 +409,16 @@ map_llr_valid            out   1            metric beat
 map_llr_addr             out   9            beat index ``j``
 map_llr_user             out   3            user
 map_llr_data             out   32           QPSK: ``L0(j)``, ``L1(j)``, ``L0(j+512)``,
-                                            ``L1(j+512)`` from bit 0 upwards, 8 bits each
+                                            ``L1(j+512)`` from bit 0 upwards, 8 bits each.
+                                            16-QAM: ``MI(j)``, ``MQ(j)``, ``MI(j+512)``,
+                                            ``MQ(j+512)`` in the same places
 map_llr_last             out   1            beat 511
 dec_ext_*                in                 as driven by pfd_dec
 map_sv_valid             out   2            soft-value beat per lane
 map_sv_step              out   20           trellis step ``t`` per lane
 map_sv_data              out   64           per lane, soft components of code bits ``2t`` and
-                                            ``2t + 1``, Q1.14, 16 bits each
+                                            ``2t + 1``, Q1.14, 16 bits each. 16-QAM: soft
+                                            symbol ``sv`` of code symbol ``t``, ``{im, re}``
 map_var_valid            out   2            pulse per lane, the user's variance is final
 map_var_user             out   6            user per lane
 map_var                  out   32           ``var`` (Q1.15) per lane
@@ -460,7 +463,9 @@ sch_assign_mode          in    1            its mode
 ilv_assign_ready         out   1            the lane has a free metric buffer
 ilv_dec_valid            out   2            per lane, a trellis step's metrics
 ilv_dec_ready            in    2            per lane
-ilv_dec_data             out   32           per lane, QPSK ``L[2t]`` and ``L[2t + 1]``
+ilv_dec_data             out   32           per lane, QPSK ``L[2t]`` and ``L[2t + 1]``, 16-QAM
+                                            ``MI`` and ``MQ`` of the channel symbol that
+                                            carries code symbol ``t``, 8 bits each
 ilv_dec_first            out   2            per lane, step 0
 ilv_dec_last             out   2            per lane, step 1023
 ilv_dec_user             out   6            per lane
@@ -491,7 +496,10 @@ signal                   dir   width        meaning
 ======================== ===== ============ =================================================
 dec_ext_valid            out   2            per lane, extrinsic values of one step
 dec_ext_step             out   20           per lane, step ``t``
-dec_ext_data             out   32           per lane, ``X[2t]`` and ``X[2t + 1]``
+dec_ext_data             out   32           per lane, ``X[2t]`` and ``X[2t + 1]``, zero for
+                                            16-QAM
+dec_app_data             out   320          per lane, 16-QAM code symbol a posteriori values
+                                            ``P[t](c)`` at bits ``10c``, with ``dec_ext_valid``
 dec_ext_user             out   6            per lane
 dec_ext_last             out   2            per lane, the lane's last extrinsic beat of the
                                             block
@@ -545,9 +553,8 @@ predecessor build after reset or a table write              130
 
 A lane decodes with the table of its mode. A block of the other mode waits until the lane has
 finished every block in flight, and the lane then changes tables. Table 1 resets to the four-state
-code for 16-QAM with parity-check polynomials 5 and 2 (octal) and two uncoded bits: the state is
-``y0[t] + 2 y0[t-1]``, the branch index is the message symbol ``x1 + 2 x2 + 4 x3``, the next state
-is ``(y0[t-1] xor x1) + 2 y0[t]`` and the code symbol is ``y0[t] + 2 x1 + 4 x2 + 8 x3``.
+code for 16-QAM with parity-check polynomials 5 and 2 (octal) and two uncoded bits, whose table the
+fixed-point specification gives.
 
 Word ``w`` of a hard-decision buffer holds steps ``32w`` to ``32w + 31``, step ``32w + i`` in bit
 ``i``. The CRC check reads each word as it is written, one byte per cycle, and ``dec_done_crc``
@@ -749,7 +756,8 @@ array                  instances words x bits word holds                        
 forward table ``T``    16 x 4    512 x 11     one entry                              2 ``fakeram_512x8``
 inverse table          16 x 2    1,024 x 11   one entry                              4 ``fakeram_512x8``
 metric buffer copy     2 x 2 x 2 512 x 32     symbols ``j`` and ``j + 512``          2 ``fakeram_256x64``
-soft-value buffer copy 2 x 2 x 4 1,024 x 32   code positions ``2t`` and ``2t + 1``   1 ``fakeram7_2048x39``
+soft-value buffer copy 2 x 2 x 4 1,024 x 32   code positions ``2t`` and ``2t + 1``,  1 ``fakeram7_2048x39``
+                                              or soft symbol ``t``
 ====================== ========= ============ ====================================== ========================
 
 The unit holds 1,376,256 data bits (1,589,248 with parity) in 288 macros. The permutation check

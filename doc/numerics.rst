@@ -53,6 +53,25 @@ estimates block (see the interface specification).
 QPSK symbols use the Gray mapping ``SM[d] = ((1 - 2 d0) + j (1 - 2 d1)) / sqrt(2)``, where ``d0``
 is the first of the symbol's two channel bits.
 
+16-QAM symbols use the set-partitioned labels of the thesis (Section 2.1.4, Figure 2-5). A 4-bit
+symbol value ``d = c0 + 2 c1 + 4 c2 + 8 c3`` (the figure writes the label as ``c3 c2 c1 c0``) maps to
+``SM[d] = (kI[d] + j kQ[d]) / sqrt(10)`` with the grid coordinates below, so ``Es = 1``. Bit ``c0``
+splits the constellation into two checkerboards, ``c1`` each of them into two subsets of minimum
+distance ``4 / sqrt(10)``, and ``c2`` and ``c3`` choose a point within a subset.
+
+======= ================ ======= ================
+``d``   ``(kI, kQ)``     ``d``   ``(kI, kQ)``
+======= ================ ======= ================
+0       (-1, -1)         8       (3, 3)
+1       (1, -1)          9       (-3, 3)
+2       (-3, -3)         10      (1, 1)
+3       (3, -3)          11      (-1, 1)
+4       (3, -1)          12      (-1, 3)
+5       (-3, -1)         13      (1, 3)
+6       (1, -3)          14      (-3, 1)
+7       (-1, -3)         15      (3, 1)
+======= ================ ======= ================
+
 Transforms
 ----------
 
@@ -286,6 +305,36 @@ For a QPSK user the bit LLRs are ``L0 = 2 sqrt(2) Re(z) / (1 - var q0)`` and
 Each LLR is then ``ssat(rshr(v * C, e + 16 - sh), 127)`` for ``v`` the real or imaginary part of
 ``zt``, 8-bit with 2 fractional bits. A user whose ``q0`` is zero gets zero LLRs.
 
+16-QAM metrics
+~~~~~~~~~~~~~~
+
+For a 16-QAM user ``pfd_map`` reduces each detector output to two metric values ``MI`` and ``MQ``,
+8-bit with 4 fractional bits, which estimate the grid coordinates ``sqrt(10) z / q0`` of the sent
+point. Per user and iteration it forms:
+
+1. ``ds = max(0, bitlen(q0) - 18)`` and ``(yq, eq) = recip(q0 >> ds)``.
+2. ``Cu = rshr(PFD_K16R10 * yq, 17)`` (``PFD_K16R10 = 103621``, which is ``16 sqrt(10) 2^11``).
+
+Each value is then ``ssat(rshr(v * Cu, eq + ds + 11 - sh), 127)`` for ``v`` the real part of ``zt``
+(``MI``) or its imaginary part (``MQ``). A user whose ``q0`` is zero gets ``MI = MQ = 0``.
+
+The per-dimension metrics of a detector output are ``mI(k) = MI k - 8 k^2`` and
+``mQ(k) = MQ k - 8 k^2`` for the grid coordinates ``k`` in ``{-3, -1, 1, 3}``, and its 16 symbol
+metrics are
+
+``gamma(d) = mI(kI[d]) + mQ(kQ[d])``
+
+for ``d = 0 .. 15``. They are exact (``-906 <= gamma <= 618``), so only ``MI`` and ``MQ`` saturate.
+``gamma(d)`` equals ``8 (|u|^2 - |u - k[d]|^2)`` with ``u = (MI + j MQ) / 16``, so it is the
+Gaussian metric of Equation 2-22 with the mean and variance of Equations A-59 and A-60, scaled by
+``8 / B`` and shifted by a term common to all 16 values, where
+
+``B = q0 / (10 (1 - var q0))``.
+
+Max-log decoding is invariant to that scale and shift, so the decoder works on ``gamma`` and the
+soft-symbol step applies ``B``. The metric buffers therefore hold two values per symbol, as many
+bits as a QPSK symbol's two LLRs.
+
 Interleaving
 ~~~~~~~~~~~~
 
@@ -293,6 +342,11 @@ A QPSK user's bit table ``T`` (2,048 entries) maps channel bit position ``m`` to
 ``T[m]``. Symbol ``n`` carries channel bits ``2n`` (``d0``, real part) and ``2n + 1`` (``d1``,
 imaginary part). The deinterleaved LLR of code position ``i`` is the LLR of the channel position
 ``m`` with ``T[m] = i``.
+
+A 16-QAM user's symbol table ``T`` (1,024 entries) maps channel symbol ``n`` to code symbol
+``T[n]``: symbol ``n`` carries all four code bits of trellis step ``T[n]`` (Section 2.1.3.1). The
+deinterleaved metric values of step ``t`` are ``MI`` and ``MQ`` of the channel symbol ``n`` with
+``T[n] = t``.
 
 Soft values
 ~~~~~~~~~~~
@@ -304,9 +358,45 @@ a soft component and a variance term from two constant tables:
   Q1.14,
 * ``v(X) = floor((1 - tanh(X / 8)^2) / 2 * 2^15 + 0.5)``.
 
-The user's variance is ``var = min(rshr(sum v, 10), 32768)`` over its 2,048 code bits (Q1.15), and
-its soft-value peak is the largest ``|c|``. The gather forms the soft symbol of symbol ``n`` as
-``vbar[n] = c(X[T[2n]]) + j c(X[T[2n + 1]])``.
+The gather forms the soft symbol of symbol ``n`` as ``vbar[n] = c(X[T[2n]]) + j c(X[T[2n + 1]])``.
+
+16-QAM soft symbols
+~~~~~~~~~~~~~~~~~~~
+
+For a 16-QAM user, ``pfd_map`` forms the soft symbol and variance term of each code symbol from
+its 16 a posteriori values ``P(c)`` (see Outputs under Decoder), after Equations 2-46 and 2-20.
+Per user and iteration, with ``(y, e)`` the reciprocal of ``den`` of the QPSK LLR scale,
+
+``Bs = min(2^19 - 1, rshr(q0 * rshr(y * PFD_K10TH, 20), e + 9))``
+
+(``PFD_K10TH = 104858``, which is ``2^20 / 10``), so that ``Bs`` is ``B`` with 12 fractional bits.
+``Bs`` is zero when ``q0`` is zero. Per code symbol ``t``:
+
+1. ``i(c) = min(63, rshr(P(c) * Bs, 13))`` for ``c = 0 .. 15``, the a posteriori value in units
+   of a quarter of a natural log.
+2. ``p(c) = E[i(c)]`` from the constant table ``E[i] = floor(2^13 exp(-i / 4) + 0.5)``
+   (``E[0] = 8192``).
+3. The sums ``S = sum p(c)``, ``NI = sum kI[c] p(c)``, ``NQ = sum kQ[c] p(c)`` and
+   ``NE = sum (kI[c]^2 + kQ[c]^2) p(c)``, exact. ``S`` lies in 8,192 to 131,072, because the best
+   symbol has ``P(c) = 0``.
+4. ``(ys, es) = recip(S)``, ``Cm = rshr(ys * PFD_KR10, 16)`` (``PFD_KR10 = 20724``, which is
+   ``2^16 / sqrt(10)``) and ``Cv = rshr(ys * PFD_K10TH, 20)``.
+5. Soft symbol, Q1.14: ``sv = rshr(NI * Cm, es + 3) + j rshr(NQ * Cm, es + 3)``.
+6. Variance term, Q1.15: ``W = NE S - NI^2 - NQ^2``, ``W1 = rshr(W * ys, es + 17)`` and
+   ``v = min(rshr(W1 * Cv, es + 2), 32768)``.
+
+``W`` is never negative, so ``v`` lies within 0 and ``Es``. The bound at ``Es`` acts on symbols
+whose probability sits on opposite outer points, whose variance Equation 2-20 puts up to
+``1.8 Es``. A user with zero gain gets ``p(c) = 8192`` for every ``c``, hence ``sv = 0`` and
+``v = 32767``, one LSB below ``Es`` through the error of ``recip``. The gather forms
+``vbar[n] = sv[T[n]]``.
+
+Variance and peak
+~~~~~~~~~~~~~~~~~
+
+A user's variance is ``var = min(rshr(sum v, 10), 32768)`` (Q1.15), summed over its 2,048 code bit
+terms (QPSK) or 1,024 code symbol terms (16-QAM). Its soft-value peak is the largest ``|c|``
+(QPSK), or the largest ``|re|`` or ``|im|`` of its soft symbols ``sv`` (16-QAM).
 
 Decoder
 -------
@@ -323,11 +413,46 @@ the message bit ``u``, the next state is ``2u + u[t-1]``, and the code bits are
 so the trellis starts and ends in state 0. Code bit ``i`` of step ``t`` is code position
 ``2t + i``.
 
+The 16-QAM table after reset is the rate-3/4 four-state code of Section 3.3, the systematic
+feedback encoder with parity-check polynomials ``h0 = 5`` and ``h1 = 2`` (octal). Message bit
+``x1`` is coded, ``x2`` and ``x3`` pass uncoded, and the parity bit ``y0`` comes from the state:
+
+========================== =========================================================
+field                      value, for state ``s`` and branch ``b``
+========================== =========================================================
+state                      ``s = y0[t] + 2 y0[t-1]``, states 0 to 3
+branch, message symbol     ``b = x1 + 2 x2 + 4 x3``, branches 0 to 7
+next state                 ``((s >> 1) xor x1) + 2 (s & 1)``
+code symbol                ``(s & 1) + 2 b``, that is ``y0 + 2 x1 + 4 x2 + 8 x3``
+========================== =========================================================
+
+Code bit ``ci`` of the table is label bit ``ci`` of the mapping, so ``y0`` and ``x1`` choose one of
+the four subsets of the second partition level and the uncoded bits choose the point, as in Figure
+2-5. Every state has two successors, each reached by four parallel transitions. In the thesis's
+notation, ``a(n,0) = x1``, ``a(n,1) = x2``, ``a(n,2) = x3`` and ``c(n,i) = ci``.
+
+Figure 3-15 is hard to read in the available copy. What can be read is three message bits of which
+two pass to code bits 2 and 3, two delays and an adder on the path of the third, code bits 0 and 1
+from that path, and a constraint length of 3. The code above is the four-state entry of the usual
+tables of set-partitioned trellis codes for 16-QAM, and it matches all of these. Its squared free
+distance is 16 in grid units (``1.6 Es``), set by the parallel transitions, and no four-state code
+with parallel transitions on this mapping can exceed it. It is therefore taken as the thesis's
+code, and the reset table of ``pfd_dec`` is kept.
+
+A 16-QAM block of 1,024 steps carries 1,022 message symbols and two tail symbols with
+``x2 = x3 = 0`` and ``x1`` chosen to return the encoder to state 0 (``x1 = s >> 1``, then
+``x1 = s & 1``), so the trellis starts and ends in state 0. Message bit ``i`` of step ``t``
+(``x1`` for ``i = 0``) is message bit ``3t + i``, and code symbol ``t`` is code position ``t``.
+
 Branch metrics
 ~~~~~~~~~~~~~~
 
 For QPSK the branch metric of a branch with code bits ``(c0, c1)`` at step ``t`` is
 ``g = (c0 == 0 ? L[2t] : 0) + (c1 == 0 ? L[2t+1] : 0)`` from the deinterleaved channel LLRs.
+
+For 16-QAM the branch metric of a branch with code symbol ``c`` at step ``t`` is the symbol metric
+``g = gamma(c)`` formed from the deinterleaved ``MI`` and ``MQ`` of step ``t``. Parallel
+transitions carry different code symbols and therefore different metrics.
 
 Recursions
 ~~~~~~~~~~
@@ -356,11 +481,21 @@ For step ``t`` and branch ``b`` from ``s`` to ``s'`` let ``m(b) = alpha[t][s] + 
 * Message bit a posteriori value: ``U[t] = max_{b: u(b) = 0} m(b) - max_{b: u(b) = 1} m(b)``,
   hard decision ``u[t] = (U[t] < 0)``.
 
+A 16-QAM decode has no extrinsic values. Its outputs are:
+
+* Code symbol a posteriori values, for ``c = 0 .. 15``:
+  ``P[t](c) = min(1023, max_b m(b) - max_{b: code(b) = c} m(b))``, 10-bit unsigned, and 1023 for a
+  code symbol that no valid branch carries. The best code symbol has ``P = 0``.
+* Message bit a posteriori values ``Ui[t]`` for bits ``i = 0 .. 2`` of the message symbol, as
+  ``U[t]`` above on bit ``i``, and hard decisions ``ui[t] = (Ui[t] < 0)``.
+
 CRC
 ~~~
 
 The last 16 message bits are the CRC-16 of the preceding message bits: polynomial 0x1021, register
 initial value 0xffff, message bits fed in order (first bit first), no reflection and no final XOR.
 The CRC field holds the register's bit 15 first. The check passes when the register after all
-1,022 message bits is zero. A user whose gain ``q0`` is zero fails the check whatever its bits
-are, because a user with no signal must never be reported as good.
+message bits is zero: 1,022 bits for QPSK, 3,066 for 16-QAM (steps 0 to 1,021). The bit packet
+carries the message bits before the CRC field, 1,006 for QPSK and 3,050 for 16-QAM. A user whose
+gain ``q0`` is zero fails the check whatever its bits are, because a user with no signal must never
+be reported as good.
