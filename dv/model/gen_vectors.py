@@ -254,10 +254,53 @@ def decoder_llrs(rng, spec, code_bits):
     raise ValueError(f"unknown llr kind {kind}")
 
 
+def decoder_metrics(rng, spec, symbols):
+    """16-QAM metric values (MI, MQ) of code symbols, 4 fractional bits."""
+    kind = spec.get("metric", "awgn")
+    mi = np.array([bt.QAM_KI[c] for c in symbols], dtype=float)
+    mq = np.array([bt.QAM_KQ[c] for c in symbols], dtype=float)
+    if kind == "awgn":
+        sigma = float(spec.get("sigma", 0.5))
+        mi = mi + rng.normal(0, sigma, len(symbols))
+        mq = mq + rng.normal(0, sigma, len(symbols))
+    elif kind == "zero":
+        mi, mq = 0 * mi, 0 * mq
+    elif kind == "random":
+        return rng.integers(-bt.QAM_M_MAX, bt.QAM_M_MAX + 1, (2, len(symbols)))
+    elif kind != "noiseless":
+        raise ValueError(f"unknown metric kind {kind}")
+    quantize = lambda values: np.clip(np.rint(16 * values), -bt.QAM_M_MAX, bt.QAM_M_MAX).astype(np.int64)
+    return quantize(mi), quantize(mq)
+
+
+def generate_qam_decoder(rng, spec, folder):
+    table = bt.qam16_table()
+    payload, inputs = link.qam_message(rng)
+    symbols, final_state = bt.encode_symbols(table, inputs)
+    assert final_state == 0
+    mi, mq = decoder_metrics(rng, spec, symbols)
+    bt.monitor.clear()
+    result = bt.max_log_map_qam(table, mi, mq)
+    if bt.monitor.events:
+        raise RuntimeError(f"path metric spread out of range in {spec['name']}: {bt.monitor.events[:3]}")
+    write_lines(folder / "trellis.hex", [format(w, "04x") for w in table.words()])
+    write_lines(folder / "metric.hex", [word([(a, 8), (b, 8)]) for a, b in zip(mi, mq)])
+    write_lines(folder / "app.hex", [word([(value, 10) for value in row]) for row in result["app"]])
+    write_lines(folder / "msg_app.hex", [word([(value, 32) for value in row]) for row in result["message_app"]])
+    write_values(folder / "hard.hex", result["symbols"], 3)
+    write_values(folder / "crc.hex", [int(bt.crc_check(result["hard"], 1, bt.QAM_MSG_BITS))], 1)
+    write_values(folder / "msg.hex", inputs, 3)
+    write_lines(folder / "payload.hex", payload_words(result["hard"], bt.QAM_PAYLOAD_BITS))
+
+
 def generate_decoder(case, seed, out):
     rng = np.random.default_rng(seed)
     names = []
     for spec in case["cases"]:
+        if spec.get("table") == "qam16":
+            generate_qam_decoder(rng, spec, out / spec["name"])
+            names.append(spec["name"])
+            continue
         table = bt.conv_23_35_table() if spec.get("table") == "23_35" else bt.conv57_table()
         memory = 4 if spec.get("table") == "23_35" else 2
         payload, inputs = link.terminated_message(rng, memory)
@@ -284,9 +327,13 @@ def generate_decoder(case, seed, out):
     return names
 
 
-def payload_words(hard):
-    bits = list(hard[:bt.QPSK_PAYLOAD_BITS]) + [0] * (32 * 32 - bt.QPSK_PAYLOAD_BITS)
-    return [format(sum(int(bits[32 * w + i]) << i for i in range(32)), "08x") for w in range(32)]
+def payload_words(hard, length=bt.QPSK_PAYLOAD_BITS):
+    count = (length + 31) // 32
+    bits = list(hard[:length]) + [0] * (32 * count - length)
+    return [format(sum(int(bits[32 * w + i]) << i for i in range(32)), "08x") for w in range(count)]
+
+
+PAYLOAD_BITS = {bt.QPSK: bt.QPSK_PAYLOAD_BITS, bt.QAM16: bt.QAM_PAYLOAD_BITS}
 
 
 # whole jobs
@@ -309,10 +356,13 @@ def job_settings(job, defaults):
     users = parse_mask(settings["users"])
     caps = settings.get("caps", 5)
     caps = [int(caps)] * bt.NU if not isinstance(caps, list) else [int(c) for c in caps]
+    modes = settings.get("modes", 0)
+    modes = [int(modes)] * bt.NU if not isinstance(modes, list) else [int(m) for m in modes]
+    modes = modes + [0] * (bt.NU - len(modes))
     banks = list(settings.get("banks", range(bt.NU)))
     banks = banks + [0] * (bt.NU - len(banks))
     settings.update({"users_mask": users, "antennas_mask": parse_mask(settings.get("antennas", "0xf")),
-                     "caps_list": caps, "banks_list": [int(b) for b in banks],
+                     "caps_list": caps, "banks_list": [int(b) for b in banks], "modes_list": modes,
                      "prefix": int(settings.get("prefix", 64))})
     return settings
 
@@ -325,7 +375,8 @@ def descriptor_writes(settings):
         value = 0
         for half in range(2):
             u = 2 * i + half
-            field = mask(settings["caps_list"][u], 4) | mask(settings["banks_list"][u], 4) << 4
+            field = (mask(settings["caps_list"][u], 4) | mask(settings["banks_list"][u], 4) << 4
+                     | mask(settings["modes_list"][u], 1) << 8)
             value |= field << (16 * half)
         writes.append((ADDR["DESC2"] + 4 * i, value))
     writes.append((ADDR["PUSH"], 1))
@@ -393,6 +444,9 @@ def write_taps(folder, result, settings):
                                                          (user["z_saturated"][j + bt.N // 2], 1)])
                                                    for j in range(bt.N // 2)])
             write_lines(user_folder / "zt.hex", pair_beats(user["zt"], 16))
+            if user["mode"] == bt.QAM16:
+                write_qam_taps(user_folder, user)
+                continue
             llr = user["llr_channel"]
             write_lines(user_folder / "llr.hex", [word([(llr[2 * j], 8), (llr[2 * j + 1], 8),
                                                         (llr[2 * (j + 512)], 8), (llr[2 * (j + 512) + 1], 8)])
@@ -411,6 +465,25 @@ def write_taps(folder, result, settings):
                 write_lines(user_folder / "vbar_spectrum.hex", position_beats(user["vbar_spectrum"], 16))
 
 
+def write_qam_taps(user_folder, user):
+    mi, mq = user["metric_channel"]
+    write_lines(user_folder / "llr.hex", [word([(mi[j], 8), (mq[j], 8), (mi[j + 512], 8), (mq[j + 512], 8)])
+                                          for j in range(bt.N // 2)])
+    mi_code, mq_code = user["metric_code"]
+    write_lines(user_folder / "llr_code.hex", [word([(a, 8), (b, 8)]) for a, b in zip(mi_code, mq_code)])
+    write_lines(user_folder / "app.hex", [word([(value, 10) for value in row]) for row in user["app"]])
+    write_lines(user_folder / "msg_app.hex", [word([(value, 32) for value in row]) for row in user["message_app"]])
+    write_values(user_folder / "hard.hex", user["symbols"], 3)
+    write_values(user_folder / "crc.hex", [int(user["crc_ok"])], 1)
+    soft = user["soft"]
+    write_lines(user_folder / "soft.hex", [word(cx_fields(item(soft, t), 16)) for t in range(bt.N)])
+    write_values(user_folder / "var_next.hex", [user["var_next"]], 16)
+    write_values(user_folder / "soft_peak.hex", [user["soft_peak"]], 16)
+    if "vbar_time" in user:
+        write_lines(user_folder / "gather.hex", pair_beats(user["vbar_time"], 16))
+        write_lines(user_folder / "vbar_spectrum.hex", position_beats(user["vbar_spectrum"], 16))
+
+
 def generate_top(case, seed, out):
     rng = np.random.default_rng(seed)
     defaults = case.get("defaults", {})
@@ -426,6 +499,7 @@ def generate_top(case, seed, out):
     counters = {"jobs": 0, "crc_fail": 0, "pivot": 0, "sat": 0}
     counters_known = True
     loaded_banks = {}
+    bank_kinds = {}
 
     writes.append(("W", ADDR["PIVOT_FLOOR"], int(case.get("pivot_floor", 64))))
     writes.append(("W", ADDR["CTRL"], 1))
@@ -443,9 +517,13 @@ def generate_top(case, seed, out):
         for u in range(bt.NU):
             if (users >> u) & 1:
                 bank = settings["banks_list"][u]
+                kind = settings["modes_list"][u]
+                if bank in loaded_banks and bank_kinds[bank] != kind:
+                    raise ValueError(f"job {settings['tag']}: bank {bank} holds a table of the other kind")
                 if bank not in loaded_banks:
-                    loaded_banks[bank] = link.random_permutation(rng)
-                    writes.append(("W", ADDR["PERM_CTRL"], bank))
+                    loaded_banks[bank] = link.random_permutation(rng, bt.N if kind == bt.QAM16 else 2 * bt.N)
+                    bank_kinds[bank] = kind
+                    writes.append(("W", ADDR["PERM_CTRL"], bank | kind << 4))
                     writes.extend(("W", ADDR["PERM_DATA"], int(entry)) for entry in loaded_banks[bank])
                     writes.append(("W", ADDR["PERM_COMMIT"], 1))
                     writes.append(("P", ADDR["STATUS"], 1 << 16, 0))
@@ -458,7 +536,8 @@ def generate_top(case, seed, out):
                                 prefix=settings["prefix"] if 16 <= settings["prefix"] <= 128 else 64,
                                 profile=settings.get("profile", "equal5"),
                                 user_power_db=settings.get("user_power_db"),
-                                tables={u: tables.get(u, link.random_permutation(rng)) for u in range(bt.NU)})
+                                tables={u: tables.get(u, link.random_permutation(rng)) for u in range(bt.NU)},
+                                modes=settings["modes_list"])
         h, n0 = block["h"], block["n0"]
         if "n0" in settings:
             n0 = int(settings["n0"])
@@ -498,7 +577,7 @@ def generate_top(case, seed, out):
             continue
 
         bt.monitor.clear()
-        result = bt.detect_job(block["samples"], h, n0, block["eh"], users, antennas, [0] * bt.NU,
+        result = bt.detect_job(block["samples"], h, n0, block["eh"], users, antennas, settings["modes_list"],
                                settings["caps_list"], tables, floor,
                                gather_released=bool(case.get("gather_released", True)))
         summary.extend(range_report(f"job {tag}"))
@@ -507,8 +586,9 @@ def generate_top(case, seed, out):
         # packets in release order, then user order
         packets = []
         for u, release in sorted(result["released"].items(), key=lambda entry: (entry[1]["iterations"], entry[0])):
-            header = tag | u << 8 | int(release["crc_ok"]) << 11 | release["iterations"] << 12
-            words = [format(header, "08x")] + payload_words(release["hard"])
+            mode = release["mode"]
+            header = tag | u << 8 | int(release["crc_ok"]) << 11 | release["iterations"] << 12 | mode << 16
+            words = [format(header, "08x")] + payload_words(release["hard"], PAYLOAD_BITS[mode])
             packets.append([f"{w} {int(i == len(words) - 1)}" for i, w in enumerate(words)])
         crc_users = sum(1 << u for u, release in result["released"].items() if release["crc_ok"])
         iterations_word = sum(release["iterations"] << (4 * u) for u, release in result["released"].items())
@@ -532,8 +612,10 @@ def generate_top(case, seed, out):
 
         # errors against the transmitted payload
         for u, release in sorted(result["released"].items()):
-            errors = int(np.sum(release["hard"][:bt.QPSK_PAYLOAD_BITS] != block["payloads"][u]))
-            summary.append(f"job {tag} user {u}: iterations {release['iterations']} crc_ok {int(release['crc_ok'])}"
+            length = PAYLOAD_BITS[release["mode"]]
+            errors = int(np.sum(release["hard"][:length] != block["payloads"][u]))
+            label = " 16-QAM" if release["mode"] == bt.QAM16 else ""
+            summary.append(f"job {tag} user {u}:{label} iterations {release['iterations']} crc_ok {int(release['crc_ok'])}"
                            f" payload errors {errors}")
         summary.append(f"job {tag}: status {code if inject != 'abort' else 'ABORTED'} pivots {result['pivots']}"
                        f" s {result['s']} eh {block['eh']} n0 {n0}")

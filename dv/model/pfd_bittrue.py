@@ -50,6 +50,18 @@ WIN = 32
 QPSK_STEPS = 1024
 QPSK_MSG_BITS = 1022
 QPSK_PAYLOAD_BITS = 1006
+QAM_MSG_BITS = 3066
+QAM_PAYLOAD_BITS = 3050
+QAM_STEPS = 1024
+QAM_M_MAX = 127
+QAM_APP_MAX = 1023
+QAM_IDX_MAX = 63
+QAM_BS_MAX = (1 << 19) - 1
+K16R10 = 103621
+K10TH = 104858
+KR10 = 20724
+QPSK = 0
+QAM16 = 1
 CRC_W = 16
 CRC_POLY = 0x1021
 CRC_INIT = 0xFFFF
@@ -634,6 +646,48 @@ def qpsk_llrs(zt, var, q0, sh):
     return llr
 
 
+# 16-QAM grid coordinates
+
+QAM_KI = (-1, 1, -3, 3, 3, -3, 1, -1, 3, -3, 1, -1, -1, 1, -3, 3)
+QAM_KQ = (-1, -1, -3, -3, -1, -1, -3, -3, 3, 3, 1, 1, 3, 3, 1, 1)
+
+
+def qam_map(symbols):
+    """Unit-energy 16-QAM points of 4-bit symbol values."""
+    symbols = np.asarray(symbols)
+    return (np.asarray(QAM_KI)[symbols] + 1j * np.asarray(QAM_KQ)[symbols]) / math.sqrt(10)
+
+
+def qam_metric_scale(q0):
+    """(Cu, shift without sh) of a 16-QAM user: Cu = rshr(K16R10 yq, 17), shift eq + ds + 11."""
+    q0 = int(q0)
+    ds = max(0, bitlen(q0) - 18)
+    yq, eq = recip(q0 >> ds)
+    return rshr(K16R10 * yq, 17), eq + ds + 11
+
+
+def qam_metrics(zt, q0, sh):
+    """Channel-order metric values (MI, MQ), 8-bit with 4 fractional bits."""
+    if int(q0) == 0:
+        return np.zeros(N, dtype=np.int64), np.zeros(N, dtype=np.int64)
+    scale, shift = qam_metric_scale(q0)
+    mi = np.asarray(ssat(rshr(as_object(zt.re) * scale, shift - sh), QAM_M_MAX), dtype=np.int64)
+    mq = np.asarray(ssat(rshr(as_object(zt.im) * scale, shift - sh), QAM_M_MAX), dtype=np.int64)
+    return mi, mq
+
+
+def dimension_metric(m, k):
+    return m * k - 8 * k * k
+
+
+def symbol_metrics(mi, mq):
+    """gamma[t][d] = mI(kI[d]) + mQ(kQ[d]) for every step, as Python ints."""
+    table = []
+    for m_i, m_q in zip(np.asarray(mi).tolist(), np.asarray(mq).tolist()):
+        table.append([dimension_metric(m_i, QAM_KI[d]) + dimension_metric(m_q, QAM_KQ[d]) for d in range(16)])
+    return table
+
+
 # interleaving
 
 def deinterleave(channel_values, table):
@@ -678,6 +732,54 @@ def gather_soft_symbols(components, table):
     """vbar[n] = c(X[T[2n]]) + j c(X[T[2n + 1]]), in time order."""
     channel = interleave(components, table)
     return Cx(channel[0::2].astype(np.int64), channel[1::2].astype(np.int64))
+
+
+# 16-QAM soft symbols
+
+QAM_EXP = [math.floor((1 << 13) * math.exp(-i / 4) + 0.5) for i in range(QAM_IDX_MAX + 1)]
+
+
+def qam_soft_scale(var, q0):
+    """Bs = B = q0 / (10 (1 - var q0)) with 12 fractional bits, at most 2^19 - 1."""
+    if int(q0) == 0:
+        return 0
+    den = ((1 << 37) - int(var) * int(q0)) >> 19
+    den = min(max(den, DEN_MIN), (1 << DEN_W) - 1)
+    y, e = recip(den)
+    return min(QAM_BS_MAX, rshr(int(q0) * rshr(y * K10TH, 20), e + 9))
+
+
+def qam_soft_symbol(app, scale):
+    """Soft symbol (re, im) in Q1.14 and variance term in Q1.15 from 16 a posteriori values."""
+    p = [QAM_EXP[min(QAM_IDX_MAX, rshr(int(value) * scale, 13))] for value in app]
+    s = sum(p)
+    ni = sum(QAM_KI[c] * p[c] for c in range(16))
+    nq = sum(QAM_KQ[c] * p[c] for c in range(16))
+    ne = sum((QAM_KI[c] ** 2 + QAM_KQ[c] ** 2) * p[c] for c in range(16))
+    ys, es = recip(s)
+    cm = rshr(ys * KR10, 16)
+    cv = rshr(ys * K10TH, 20)
+    w = ne * s - ni * ni - nq * nq
+    w1 = rshr(w * ys, es + 17)
+    variance = min(rshr(w1 * cv, es + 2), VAR_ONE)
+    return rshr(ni * cm, es + 3), rshr(nq * cm, es + 3), variance
+
+
+def qam_soft_values(app, var, q0):
+    """Soft symbols (Cx, Q1.14) and variance terms (Q1.15) of the code symbols, in code order."""
+    scale = qam_soft_scale(var, q0)
+    re = np.zeros(len(app), dtype=np.int64)
+    im = np.zeros(len(app), dtype=np.int64)
+    variances = np.zeros(len(app), dtype=np.int64)
+    for t, values in enumerate(app):
+        re[t], im[t], variances[t] = qam_soft_symbol(values, scale)
+    return Cx(re, im), variances
+
+
+def gather_qam_soft_symbols(soft, table):
+    """vbar[n] = sv[T[n]], in time order."""
+    table = np.asarray(table)
+    return Cx(np.asarray(soft.re)[table].astype(np.int64), np.asarray(soft.im)[table].astype(np.int64))
 
 
 # QPSK mapping
@@ -759,6 +861,42 @@ def conv_23_35_table():
     return feedforward_table(4, [0o23, 0o35])
 
 
+def qam16_table():
+    """Four-state rate-3/4 code for 16-QAM: h0 = 5, h1 = 2, two uncoded bits."""
+    valid = np.zeros((STATES_MAX, BRANCHES_MAX), dtype=np.int64)
+    next_state = np.zeros_like(valid)
+    message = np.zeros_like(valid)
+    code = np.zeros_like(valid)
+    for state in range(4):
+        for branch in range(8):
+            x1 = branch & 1
+            valid[state, branch] = 1
+            next_state[state, branch] = ((state >> 1) ^ x1) | (state & 1) << 1
+            message[state, branch] = branch
+            code[state, branch] = (state & 1) | branch << 1
+    return Trellis(valid, next_state, message, code, code_bits=4, message_bits=3)
+
+
+def encode_symbols(table, message):
+    """Code symbols of message symbols, starting in state 0, and the final state."""
+    state = 0
+    symbols = []
+    for symbol in message:
+        for s, b, next_state, msg, code in table.outgoing[state]:
+            if msg == symbol:
+                symbols.append(code)
+                state = next_state
+                break
+        else:
+            raise ValueError("message symbol has no branch")
+    return np.array(symbols, dtype=np.int64), state
+
+
+def qam_tail(state):
+    """The two tail symbols (x2 = x3 = 0) that return the 16-QAM encoder to state 0."""
+    return [state >> 1, state & 1]
+
+
 def encode(table, message):
     """Code bits (code position 2t + i) of message symbols, starting in state 0."""
     state = 0
@@ -781,21 +919,27 @@ def branch_metric(code, llr, t, code_bits=2):
     return sum(int(llr[code_bits * t + i]) for i in range(code_bits) if not (code >> i) & 1)
 
 
-def forward_recursion(table, llr, steps):
+def qpsk_branch_metrics(table, llr, steps):
+    """g[t][code] for every code symbol that the table uses."""
+    codes = sorted({branch[4] for branch in table.branches})
+    return [{code: branch_metric(code, llr, t, table.code_bits) for code in codes} for t in range(steps)]
+
+
+def forward_recursion(table, metrics, steps):
     alpha = [dict.fromkeys(table.states, -PM_INIT)]
     alpha[0][0] = 0
     for t in range(steps):
         current = alpha[t]
+        g = metrics[t]
         following = {}
         for state in table.states:
-            following[state] = max(current[s] + branch_metric(code, llr, t, table.code_bits)
-                                   for s, b, _, _, code in table.incoming[state])
+            following[state] = max(current[s] + g[code] for s, b, _, _, code in table.incoming[state])
         alpha.append(following)
         _check_spread("forward path metrics", following)
     return alpha
 
 
-def backward_window(table, llr, steps, window):
+def backward_window(table, metrics, steps, window):
     """beta[t] for t = 32w + 1 .. 32w + 32 of one window."""
     start = min(WIN * (window + 2), steps)
     if start == steps:
@@ -808,9 +952,9 @@ def backward_window(table, llr, steps, window):
         used[start] = beta
     for t in range(start - 1, WIN * window, -1):
         preceding = {}
+        g = metrics[t]
         for state in table.states:
-            preceding[state] = max(branch_metric(code, llr, t, table.code_bits) + beta[next_state]
-                                   for _, _, next_state, _, code in table.outgoing[state])
+            preceding[state] = max(g[code] + beta[next_state] for _, _, next_state, _, code in table.outgoing[state])
         beta = preceding
         _check_spread("backward path metrics", beta)
         if t <= WIN * window + WIN:
@@ -818,10 +962,10 @@ def backward_window(table, llr, steps, window):
     return used
 
 
-def backward_recursion(table, llr, steps):
+def backward_recursion(table, metrics, steps):
     beta = {}
     for window in range(steps // WIN):
-        beta.update(backward_window(table, llr, steps, window))
+        beta.update(backward_window(table, metrics, steps, window))
     return beta
 
 
@@ -834,25 +978,51 @@ def _check_spread(name, metrics):
 def max_log_map(table, llr, steps=QPSK_STEPS):
     """Windowed max-log-MAP: code-bit APPs A, extrinsics X, message APPs U and hard decisions."""
     llr = [int(value) for value in llr]
-    alpha = forward_recursion(table, llr, steps)
-    beta = backward_recursion(table, llr, steps)
+    metrics = qpsk_branch_metrics(table, llr, steps)
+    alpha = forward_recursion(table, metrics, steps)
+    beta = backward_recursion(table, metrics, steps)
     code_bits = table.code_bits
     app = np.zeros(code_bits * steps, dtype=object)
     extrinsic = np.zeros(code_bits * steps, dtype=np.int64)
     message_app = np.zeros(steps, dtype=object)
     for t in range(steps):
-        metrics = [(alpha[t][s] + branch_metric(code, llr, t, code_bits) + beta[t + 1][next_state], msg, code)
-                   for s, b, next_state, msg, code in table.branches]
+        branch = [(alpha[t][s] + metrics[t][code] + beta[t + 1][next_state], msg, code)
+                  for s, b, next_state, msg, code in table.branches]
         for i in range(code_bits):
-            zero = max(m for m, msg, code in metrics if not (code >> i) & 1)
-            one = max(m for m, msg, code in metrics if (code >> i) & 1)
+            zero = max(m for m, msg, code in branch if not (code >> i) & 1)
+            one = max(m for m, msg, code in branch if (code >> i) & 1)
             app[code_bits * t + i] = zero - one
             extrinsic[code_bits * t + i] = ssat(zero - one - llr[code_bits * t + i], LLR_MAX)
-        zero = max(m for m, msg, code in metrics if not msg & 1)
-        one = max(m for m, msg, code in metrics if msg & 1)
+        zero = max(m for m, msg, code in branch if not msg & 1)
+        one = max(m for m, msg, code in branch if msg & 1)
         message_app[t] = zero - one
     hard = np.array([1 if value < 0 else 0 for value in message_app], dtype=np.int64)
     return {"app": app, "extrinsic": extrinsic, "message_app": message_app, "hard": hard}
+
+
+def max_log_map_qam(table, mi, mq, steps=QAM_STEPS):
+    """Windowed max-log-MAP on 16-QAM symbol metrics: code symbol APPs P, message bit APPs Ui,
+    hard decisions per message bit (step t, bit i at 3t + i) and the message symbols."""
+    metrics = symbol_metrics(mi, mq)
+    alpha = forward_recursion(table, metrics, steps)
+    beta = backward_recursion(table, metrics, steps)
+    bits = table.message_bits
+    app = np.zeros((steps, 16), dtype=np.int64)
+    message_app = np.zeros((steps, bits), dtype=object)
+    for t in range(steps):
+        branch = [(alpha[t][s] + metrics[t][code] + beta[t + 1][next_state], msg, code)
+                  for s, b, next_state, msg, code in table.branches]
+        best = max(m for m, _, _ in branch)
+        for c in range(16):
+            carried = [m for m, _, code in branch if code == c]
+            app[t, c] = min(QAM_APP_MAX, best - max(carried)) if carried else QAM_APP_MAX
+        for i in range(bits):
+            zero = max(m for m, msg, _ in branch if not (msg >> i) & 1)
+            one = max(m for m, msg, _ in branch if (msg >> i) & 1)
+            message_app[t, i] = zero - one
+    hard_bits = np.array([[1 if value < 0 else 0 for value in row] for row in message_app], dtype=np.int64)
+    symbols = sum(hard_bits[:, i] << i for i in range(bits))
+    return {"app": app, "message_app": message_app, "hard": hard_bits.reshape(-1), "symbols": symbols}
 
 
 # CRC-16
@@ -872,10 +1042,10 @@ def crc_field(payload):
     return np.array([(register >> (15 - i)) & 1 for i in range(CRC_W)], dtype=np.int64)
 
 
-def crc_check(message_bits, q0):
+def crc_check(message_bits, q0, length=QPSK_MSG_BITS):
     if int(q0) == 0:
         return False
-    return crc16(message_bits[:QPSK_MSG_BITS]) == 0
+    return crc16(message_bits[:length]) == 0
 
 
 # CRC-8 of a block number (tuser check field)
@@ -898,18 +1068,15 @@ def start_tuser(number):
 
 def detect_job(samples, h, n0, eh, users, antennas, modes, caps, tables, floor, record=True,
                gather_released=True):
-    """Runs the whole iterative detector and decoder of one job, QPSK users only.
+    """Runs the whole iterative detector and decoder of one job, QPSK and 16-QAM users.
 
     samples: Cx (NA, N) of 16-bit samples after prefix removal, h: Cx (N, NU, NA) of estimates in
-    natural subcarrier order. Returns per-user results and per-iteration taps. Every user decoded in
+    natural subcarrier order, modes[u] 0 (QPSK, bit table of 2,048 entries) or 1 (16-QAM, symbol
+    table of 1,024 entries). Returns per-user results and per-iteration taps. Every user decoded in
     an iteration is gathered, so the others see the soft symbols and variance of a released user's
     last decode; gather_released=False gathers only the users still iterating, for comparison.
     """
-    for u in range(NU):
-        if (users >> u) & 1 and modes[u] != 0:
-            raise NotImplementedError("16-QAM is not in the fixed-point specification yet")
-
-    trellis = conv57_table()
+    trellis = {QPSK: conv57_table(), QAM16: qam16_table()}
     active = [u for u in range(NU) if (users >> u) & 1]
 
     # front transform
@@ -957,30 +1124,48 @@ def detect_job(samples, h, n0, eh, users, antennas, modes, caps, tables, floor, 
             sh = inverse_output_shift(peak(y[u]), q0[u])
             z, z_saturated = inverse_transform(y[u], sh)
             zt = bias(z, q0[u], vbar_time[u], sh)
-            llr_channel = qpsk_llrs(zt, var[u], q0[u], sh)
-            llr_code = deinterleave(llr_channel, tables[u])
-            result = max_log_map(trellis, llr_code)
-            crc_ok = crc_check(result["hard"], q0[u])
-            components, variances = soft_values(result["extrinsic"])
-            decoded[u] = (components, variances)
-            taps["users"][u] = {
-                "y": y[u], "sh": sh, "z": z, "z_saturated": z_saturated, "zt": zt,
-                "llr_channel": llr_channel, "llr_code": llr_code, "extrinsic": result["extrinsic"],
-                "app": result["app"], "message_app": result["message_app"], "hard": result["hard"],
-                "crc_ok": crc_ok, "soft": components, "soft_variance": variances,
-                "var_next": user_variance(variances), "soft_peak": soft_peak(components),
-            }
+            user_taps = {"mode": modes[u], "y": y[u], "sh": sh, "z": z, "z_saturated": z_saturated, "zt": zt}
+            if modes[u] == QAM16:
+                mi, mq = qam_metrics(zt, q0[u], sh)
+                mi_code = deinterleave(mi, tables[u])
+                mq_code = deinterleave(mq, tables[u])
+                result = max_log_map_qam(trellis[QAM16], mi_code, mq_code)
+                crc_ok = crc_check(result["hard"], q0[u], QAM_MSG_BITS)
+                soft, variances = qam_soft_values(result["app"], var[u], q0[u])
+                decoded[u] = (soft, variances)
+                user_taps.update({
+                    "metric_channel": (mi, mq), "metric_code": (mi_code, mq_code), "app": result["app"],
+                    "message_app": result["message_app"], "hard": result["hard"], "symbols": result["symbols"],
+                    "soft": soft, "soft_variance": variances, "soft_peak": peak(soft),
+                })
+            else:
+                llr_channel = qpsk_llrs(zt, var[u], q0[u], sh)
+                llr_code = deinterleave(llr_channel, tables[u])
+                result = max_log_map(trellis[QPSK], llr_code)
+                crc_ok = crc_check(result["hard"], q0[u])
+                components, variances = soft_values(result["extrinsic"])
+                decoded[u] = (components, variances)
+                user_taps.update({
+                    "llr_channel": llr_channel, "llr_code": llr_code, "extrinsic": result["extrinsic"],
+                    "app": result["app"], "message_app": result["message_app"], "hard": result["hard"],
+                    "soft": components, "soft_variance": variances, "soft_peak": soft_peak(components),
+                })
+            user_taps.update({"crc_ok": crc_ok, "var_next": user_variance(variances)})
+            taps["users"][u] = user_taps
             if crc_ok or iteration == caps[u]:
                 released[u] = {"iterations": iteration, "crc_ok": crc_ok, "hard": result["hard"],
-                               "release_iteration": iteration}
+                               "release_iteration": iteration, "mode": modes[u]}
 
         # feedback of the users still iterating
-        for u, (components, variances) in decoded.items():
+        for u, (soft, variances) in decoded.items():
             if u in released and not gather_released:
                 continue
             var[u] = user_variance(variances)
-            sv[u] = input_shift(soft_peak(components))
-            vbar_time[u] = gather_soft_symbols(components, tables[u])
+            sv[u] = input_shift(taps["users"][u]["soft_peak"])
+            if modes[u] == QAM16:
+                vbar_time[u] = gather_qam_soft_symbols(soft, tables[u])
+            else:
+                vbar_time[u] = gather_soft_symbols(soft, tables[u])
             vbar_spectrum[u] = soft_symbol_transform(vbar_time[u], sv[u]).astype(object)
             feedback_users |= 1 << u
             taps["users"][u]["vbar_time"] = vbar_time[u]

@@ -83,21 +83,23 @@ def qpsk_llrs(z, var, q0):
     return llr
 
 
-def map_decode(table, llr, exact=False, steps=bt.QPSK_STEPS):
-    """Unwindowed max-log-MAP (or log-MAP with exact=True) on a trellis table."""
+def qam_metrics(z, var, q0):
+    """Channel-order symbol metrics -|z - q0 SM[d]|^2 / (q0 (1 - var q0)) of one 16-QAM user."""
+    points = bt.qam_map(np.arange(16))
+    if q0 <= 0:
+        return np.zeros((bt.N, 16))
+    variance = q0 * (1 - var * q0)
+    return -np.abs(z[:, None] - q0 * points[None, :]) ** 2 / variance
+
+
+def _recursions(table, gamma, exact, steps):
+    """Branch metrics m(b) = alpha + gamma + beta of every step, unwindowed."""
     combine = np.logaddexp if exact else np.maximum
     states = table.states
     index = {state: i for i, state in enumerate(states)}
     count = len(states)
-    code_bits = table.code_bits
     branch_from = np.array([index[b[0]] for b in table.branches])
     branch_to = np.array([index[b[2]] for b in table.branches])
-    branch_message = np.array([b[3] & 1 for b in table.branches])
-    branch_code = np.array([[(b[4] >> i) & 1 for i in range(code_bits)] for b in table.branches])
-
-    llr = np.asarray(llr, dtype=float).reshape(steps, code_bits)
-    gamma = ((1 - branch_code)[None, :, :] * llr[:, None, :]).sum(axis=2)
-
     alpha = np.full((steps + 1, count), -np.inf)
     alpha[0, index[0]] = 0.0
     for t in range(steps):
@@ -110,8 +112,18 @@ def map_decode(table, llr, exact=False, steps=bt.QPSK_STEPS):
         candidates = gamma[t] + beta[t + 1, branch_to]
         for j in range(count):
             beta[t, j] = combine.reduce(candidates[branch_from == j])
+    return alpha[:-1, branch_from] + gamma + beta[1:, branch_to]
 
-    metric = alpha[:-1, branch_from] + gamma + beta[1:, branch_to]
+
+def map_decode(table, llr, exact=False, steps=bt.QPSK_STEPS):
+    """Unwindowed max-log-MAP (or log-MAP with exact=True) on a trellis table."""
+    combine = np.logaddexp if exact else np.maximum
+    code_bits = table.code_bits
+    branch_message = np.array([b[3] & 1 for b in table.branches])
+    branch_code = np.array([[(b[4] >> i) & 1 for i in range(code_bits)] for b in table.branches])
+    llr = np.asarray(llr, dtype=float).reshape(steps, code_bits)
+    gamma = ((1 - branch_code)[None, :, :] * llr[:, None, :]).sum(axis=2)
+    metric = _recursions(table, gamma, exact, steps)
     app = np.zeros((steps, code_bits))
     for i in range(code_bits):
         zero = combine.reduce(np.where(branch_code[:, i] == 0, metric, -np.inf), axis=1)
@@ -124,6 +136,39 @@ def map_decode(table, llr, exact=False, steps=bt.QPSK_STEPS):
             "hard": (message_app < 0).astype(np.int64)}
 
 
+def map_decode_qam(table, symbol_metrics, exact=False, steps=bt.QAM_STEPS):
+    """Code symbol a posteriori values (log domain, best 0) and message bit decisions on 16-QAM metrics."""
+    combine = np.logaddexp if exact else np.maximum
+    branch_code = np.array([b[4] for b in table.branches])
+    branch_message = np.array([b[3] for b in table.branches])
+    gamma = np.asarray(symbol_metrics, dtype=float)[:, branch_code]
+    metric = _recursions(table, gamma, exact, steps)
+    app = np.full((steps, 16), -np.inf)
+    for c in range(16):
+        if np.any(branch_code == c):
+            app[:, c] = combine.reduce(metric[:, branch_code == c], axis=1)
+    app = app - combine.reduce(app, axis=1)[:, None]
+    bits = table.message_bits
+    message_app = np.zeros((steps, bits))
+    for i in range(bits):
+        ones = (branch_message >> i) & 1
+        message_app[:, i] = (combine.reduce(np.where(ones == 0, metric, -np.inf), axis=1)
+                             - combine.reduce(np.where(ones == 1, metric, -np.inf), axis=1))
+    hard = (message_app < 0).astype(np.int64)
+    return {"app": app, "message_app": message_app, "hard": hard.reshape(-1)}
+
+
+def qam_soft_feedback(app, table):
+    """Time-domain soft symbols from code symbol a posteriori values (Equations 2-46 and 2-20), and the
+    averaged variance; each symbol's variance is held within 0 and Es."""
+    points = bt.qam_map(np.arange(16))
+    probability = np.exp(app - np.max(app, axis=1)[:, None])
+    probability /= probability.sum(axis=1)[:, None]
+    mean = probability @ points
+    variance = np.clip(probability @ np.abs(points) ** 2 - np.abs(mean) ** 2, 0.0, 1.0)
+    return mean[np.asarray(table)], float(np.mean(variance))
+
+
 def soft_feedback(extrinsic, table):
     """Time-domain soft symbols from bit extrinsics (Section 2.5.1) and the averaged variance."""
     soft = np.tanh(np.asarray(extrinsic) / 2) / math.sqrt(2)
@@ -133,13 +178,14 @@ def soft_feedback(extrinsic, table):
     return vbar, var
 
 
-def detect_job(received, h, n0, users, antennas, caps, tables, exact=False, gather_released=True):
+def detect_job(received, h, n0, users, antennas, caps, tables, exact=False, gather_released=True, modes=None):
     """Whole iterative receiver of one job with per-user early termination on the CRC.
 
     Feedback follows the bit-true model: only users still iterating are gathered, unless
     gather_released also feeds back the last decode of a user released in the iteration.
     """
-    trellis = bt.conv57_table()
+    modes = list(modes) if modes is not None else [bt.QPSK] * bt.NU
+    trellis = {bt.QPSK: bt.conv57_table(), bt.QAM16: bt.qam16_table()}
     active = [u for u in range(bt.NU) if (users >> u) & 1]
     var = np.array([1.0 if u in active else 0.0 for u in range(bt.NU)])
     vbar = np.zeros((bt.NU, bt.N), dtype=complex)
@@ -154,19 +200,32 @@ def detect_job(received, h, n0, users, antennas, caps, tables, exact=False, gath
         record = {"iteration": iteration, "z": z, "q0": q0, "var": var.copy(), "users": {}}
         decoded = {}
         for u in running:
-            llr_channel = qpsk_llrs(z[u], var[u], q0[u])
-            llr_code = bt.deinterleave(llr_channel, tables[u])
-            result = map_decode(trellis, llr_code, exact)
-            crc_ok = q0[u] > 0 and bt.crc16(result["hard"][:bt.QPSK_MSG_BITS]) == 0
-            decoded[u] = result["extrinsic"]
-            record["users"][u] = {"llr_code": llr_code, "hard": result["hard"], "crc_ok": crc_ok,
-                                  "extrinsic": result["extrinsic"]}
+            if modes[u] == bt.QAM16:
+                metrics = qam_metrics(z[u], var[u], q0[u])
+                metric_code = np.zeros_like(metrics)
+                metric_code[np.asarray(tables[u])] = metrics
+                result = map_decode_qam(trellis[bt.QAM16], metric_code, exact)
+                crc_ok = q0[u] > 0 and bt.crc16(result["hard"][:bt.QAM_MSG_BITS]) == 0
+                decoded[u] = result["app"]
+                record["users"][u] = {"metric_code": metric_code, "hard": result["hard"], "crc_ok": crc_ok,
+                                      "app": result["app"]}
+            else:
+                llr_channel = qpsk_llrs(z[u], var[u], q0[u])
+                llr_code = bt.deinterleave(llr_channel, tables[u])
+                result = map_decode(trellis[bt.QPSK], llr_code, exact)
+                crc_ok = q0[u] > 0 and bt.crc16(result["hard"][:bt.QPSK_MSG_BITS]) == 0
+                decoded[u] = result["extrinsic"]
+                record["users"][u] = {"llr_code": llr_code, "hard": result["hard"], "crc_ok": crc_ok,
+                                      "extrinsic": result["extrinsic"]}
             if crc_ok or iteration == caps[u]:
                 released[u] = {"iterations": iteration, "crc_ok": crc_ok, "hard": result["hard"]}
-        for u, extrinsic in decoded.items():
+        for u, output in decoded.items():
             if u in released and not gather_released:
                 continue
-            vbar[u], var[u] = soft_feedback(extrinsic, tables[u])
+            if modes[u] == bt.QAM16:
+                vbar[u], var[u] = qam_soft_feedback(output, tables[u])
+            else:
+                vbar[u], var[u] = soft_feedback(output, tables[u])
             feedback_users |= 1 << u
         iterations.append(record)
     return {"released": released, "iterations": iterations}

@@ -41,6 +41,25 @@ def terminated_message(rng, memory):
             return payload, inputs
 
 
+def qam_message(rng):
+    """3,050 payload bits and the CRC field in 1,022 message symbols, then the two tail symbols."""
+    payload = rng.integers(0, 2, bt.QAM_PAYLOAD_BITS).astype(np.int64)
+    bits = np.concatenate([payload, bt.crc_field(payload)]).reshape(-1, 3)
+    symbols = [int(b[0] | b[1] << 1 | b[2] << 2) for b in bits]
+    _, state = bt.encode_symbols(bt.qam16_table(), symbols)
+    return payload, np.array(symbols + bt.qam_tail(state), dtype=np.int64)
+
+
+def transmit_qam(inputs, table, trellis=None):
+    """Code symbols, channel symbols and unit-energy 16-QAM points of one user."""
+    trellis = trellis or bt.qam16_table()
+    code_symbols, final_state = bt.encode_symbols(trellis, inputs)
+    if final_state != 0:
+        raise ValueError("message does not terminate the trellis")
+    channel_symbols = bt.interleave(code_symbols, table)
+    return code_symbols, channel_symbols, bt.qam_map(channel_symbols)
+
+
 def transmit_qpsk(inputs, table, trellis=None):
     """Channel-order bits and unit-energy symbols of one QPSK user."""
     trellis = trellis or bt.conv57_table()
@@ -138,22 +157,29 @@ def noise_variance_for(ebn0_db):
 
 
 def make_block(rng, users, antennas, ebn0_db, prefix=64, profile="equal5", user_power_db=None,
-               tables=None, estimate_garbage=True):
+               tables=None, estimate_garbage=True, modes=None):
     """One generated block: transmitted data, quantized samples and estimates.
 
-    Returns a dict with the payloads, inputs, code and channel bits, symbols, per-antenna sample
-    streams (prefix included), the kept samples, the estimates, eh, N0, and the float-domain
-    channel for the floating-point model.
+    Returns a dict with the payloads, inputs, code and channel bits (code and channel symbols for
+    16-QAM users), symbols, per-antenna sample streams (prefix included), the kept samples, the
+    estimates, eh, N0, and the float-domain channel for the floating-point model. modes[u] is 0
+    for QPSK and 1 for 16-QAM; all users are QPSK without it.
     """
     user_power_db = user_power_db if user_power_db is not None else [0.0] * bt.NU
     user_gain = np.array([10 ** (p / 20) for p in user_power_db])
-    tables = tables if tables is not None else {u: random_permutation(rng) for u in range(bt.NU)}
+    modes = list(modes) if modes is not None else [bt.QPSK] * bt.NU
+    if tables is None:
+        tables = {u: random_permutation(rng, bt.N if modes[u] == bt.QAM16 else 2 * bt.N) for u in range(bt.NU)}
     payloads, inputs, code_bits, channel_bits = {}, {}, {}, {}
     symbols = np.zeros((bt.NU, bt.N), dtype=complex)
     for u in range(bt.NU):
         if (users >> u) & 1:
-            payloads[u], inputs[u] = qpsk_message(rng)
-            code_bits[u], channel_bits[u], symbols[u] = transmit_qpsk(inputs[u], tables[u])
+            if modes[u] == bt.QAM16:
+                payloads[u], inputs[u] = qam_message(rng)
+                code_bits[u], channel_bits[u], symbols[u] = transmit_qam(inputs[u], tables[u])
+            else:
+                payloads[u], inputs[u] = qpsk_message(rng)
+                code_bits[u], channel_bits[u], symbols[u] = transmit_qpsk(inputs[u], tables[u])
     taps = channel_taps(rng, profile)
     noise_variance = noise_variance_for(ebn0_db)
     received, spectrum = receive(symbols, taps, users, antennas, noise_variance, rng, prefix, user_gain)
@@ -163,7 +189,8 @@ def make_block(rng, users, antennas, ebn0_db, prefix=64, profile="equal5", user_
     h, eh, n0 = estimator(spectrum, user_gain, gain, noise_variance, users, antennas,
                           rng if estimate_garbage else None)
     return {
-        "users": users, "antennas": antennas, "prefix": prefix, "tables": tables, "payloads": payloads,
+        "users": users, "antennas": antennas, "prefix": prefix, "modes": modes, "tables": tables,
+        "payloads": payloads,
         "inputs": inputs, "code_bits": code_bits, "channel_bits": channel_bits, "symbols": symbols,
         "streams": streams, "samples": kept, "h": h, "eh": eh, "n0": n0, "gain": gain,
         "spectrum": spectrum * user_gain[None, :, None], "noise_variance": noise_variance,

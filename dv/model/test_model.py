@@ -27,6 +27,10 @@ FIRST_Q0_REL = 1e-4
 LATER_Z_REL = 2e-3
 LATER_Q0_REL = 1e-4
 WINDOW_HARD_DIFF = 2
+QAM_METRIC_LSB = 1
+QAM_SOFT_LSB = 12
+QAM_VAR_LSB = 40
+QAM_JOB_VAR = 0.01
 
 results = []
 
@@ -373,12 +377,222 @@ def test_whole_job():
           all(r["crc_ok"] for r in floating["released"].values()) and len(floating["released"]) == 4)
 
 
+# 16-QAM
+
+def test_qam_constellation():
+    points = bt.qam_map(np.arange(16))
+    check("16-QAM points have unit mean energy", abs(np.mean(np.abs(points) ** 2) - 1) < 1e-12)
+    grid = {(bt.QAM_KI[d], bt.QAM_KQ[d]) for d in range(16)}
+    check("16-QAM labels cover the grid once", len(grid) == 16 and all(abs(k) in (1, 3) for pair in grid for k in pair))
+
+    def distance(labels):
+        return round(float(min(abs(points[a] - points[b]) ** 2 for a in labels for b in labels if a < b) * 10), 9)
+
+    levels = [distance([d for d in range(16) if d & ((1 << level) - 1) == 0]) for level in range(4)]
+    check("16-QAM labels are set-partitioned (squared distances 4, 8, 16, 32 in grid units)",
+          levels == [4.0, 8.0, 16.0, 32.0] and all(distance([d for d in range(16) if d & 3 == r]) == 16 for r in range(4)),
+          str([round(x, 3) for x in levels]))
+
+
+def test_qam_trellis():
+    table = bt.qam16_table()
+    spec = all(table.next_state[s, b] == (((s >> 1) ^ (b & 1)) | (s & 1) << 1) and table.code[s, b] == ((s & 1) | b << 1)
+               and table.message[s, b] == b for s in range(4) for b in range(8))
+    check("16-QAM table as specified", spec and len(table.branches) == 32 and table.states == [0, 1, 2, 3])
+    check("16-QAM table words round trip", bt.Trellis.from_words(table.words(), 4, 3).branches == table.branches)
+
+    # parity check (D^2 + 1) y0 + D x1 = 0 on a random sequence
+    rng = np.random.default_rng(201)
+    message = [int(x) for x in rng.integers(0, 8, 200)]
+    symbols, state = bt.encode_symbols(table, message)
+    y0 = [int(c) & 1 for c in symbols]
+    x1 = [int(c) >> 1 & 1 for c in symbols]
+    parity = all(y0[t] ^ y0[t - 2] ^ x1[t - 1] == 0 for t in range(2, len(symbols)))
+    _, end = bt.encode_symbols(table, message + bt.qam_tail(state))
+    check("16-QAM encoder meets h0 = 5, h1 = 2 and its tail returns to state 0", parity and end == 0)
+
+    # squared free distance in grid units by a search over pairs of paths
+    grid = [(bt.QAM_KI[d], bt.QAM_KQ[d]) for d in range(16)]
+
+    def squared(a, b):
+        return (grid[a][0] - grid[b][0]) ** 2 + (grid[a][1] - grid[b][1]) ** 2
+
+    parallel = min(squared(a[4], b[4]) for a in table.branches for b in table.branches
+                   if a[0] == b[0] and a[2] == b[2] and a[1] != b[1])
+    frontier = sorted((squared(a[4], b[4]), a[2], b[2]) for s in table.states
+                      for a in table.outgoing[s] for b in table.outgoing[s] if a[2] != b[2])
+    seen, merged = {}, None
+    while frontier:
+        frontier.sort()
+        distance, first, second = frontier.pop(0)
+        if first == second:
+            merged = distance
+            break
+        if (first, second) in seen:
+            continue
+        seen[(first, second)] = distance
+        frontier.extend((distance + squared(a[4], b[4]), a[2], b[2])
+                        for a in table.outgoing[first] for b in table.outgoing[second])
+    check("16-QAM code has squared free distance 16 (parallel transitions), 20 otherwise",
+          parallel == 16 and merged == 20, f"parallel {parallel}, other paths {merged}")
+
+
+def test_qam_metrics():
+    extreme = bt.Cx(np.array([32767, -32768, 1000, -1000, 0], dtype=np.int64),
+                    np.array([-32768, 32767, -1000, 1000, 0], dtype=np.int64))
+    zt = bt.Cx(np.resize(extreme.re, bt.N), np.resize(extreme.im, bt.N))
+    mi, mq = bt.qam_metrics(zt, 1 << 22, 20)
+    check("16-QAM metric values saturate symmetrically", mi.max() == 127 and mi.min() == -127
+          and mq.max() == 127 and mq.min() == -127)
+    rng = np.random.default_rng(202)
+    asymmetry, worst = 0, 0.0
+    for q0, sh in ((3 << 21, 3), (1 << 20, 0), (5 << 23, 6), (123456789, 9), ((1 << 32) - 1, 12)):
+        values = rng.integers(-32768, 32768, bt.N)
+        mi, mq = bt.qam_metrics(bt.Cx(values, -values), q0, sh)
+        ni, nq = bt.qam_metrics(bt.Cx(-values, values), q0, sh)
+        asymmetry = max(asymmetry, int(np.max(np.abs(mi + ni))), int(np.max(np.abs(mq + nq))))
+        exact = 16 * np.sqrt(10) * values * 2.0 ** (sh - 22) / (q0 * 2.0 ** -22)
+        inside = np.abs(exact) < 126
+        worst = max(worst, float(np.max(np.abs(mi[inside] - exact[inside]), initial=0)))
+    check("16-QAM metric values of opposite inputs differ only by rounding", asymmetry <= 1,
+          f"largest |M(v) + M(-v)| {asymmetry}")
+    check("16-QAM metric values within their error bound of sqrt(10) z / q0", worst <= QAM_METRIC_LSB,
+          f"largest error {worst:.3f} LSB (bound {QAM_METRIC_LSB})")
+    zero_i, zero_q = bt.qam_metrics(zt, 0, 0)
+    check("zero gain gives zero 16-QAM metric values", not zero_i.any() and not zero_q.any())
+    symbol = bt.symbol_metrics([127, -127, 0], [-127, 127, 0])
+    check("16-QAM symbol metrics stay within -906 and 618",
+          min(min(row) for row in symbol) == -906 and max(max(row) for row in symbol) == 618)
+
+
+def float_soft_symbol(app, scale):
+    """Soft symbol and variance (Es units) from the same a posteriori values, in floating point."""
+    points = bt.qam_map(np.arange(16))
+    weights = np.exp(-np.asarray(app, dtype=float) * scale / 8)
+    weights /= weights.sum()
+    mean = weights @ points
+    return mean, min(max(float(weights @ np.abs(points) ** 2 - abs(mean) ** 2), 0.0), 1.0)
+
+
+def test_qam_soft_values():
+    certain = [0 if c == 5 else 1023 for c in range(16)]
+    re, im, variance = bt.qam_soft_symbol(certain, 4096)
+    check("a certain code symbol gives its point and zero variance",
+          (re, im) == (-15543, -5181) and variance == 0, f"({re}, {im}) variance {variance}")
+    re, im, variance = bt.qam_soft_symbol([0] * 16, 0)
+    check("zero gain gives a zero soft symbol and variance Es less one LSB", (re, im, variance) == (0, 0, 32767))
+    corners = [0 if c in (8, 2) else 1023 for c in range(16)]
+    _, _, variance = bt.qam_soft_symbol(corners, 4096)
+    check("variance of opposite outer points is held at Es", variance == bt.VAR_ONE)
+
+    rng = np.random.default_rng(203)
+    worst_soft, worst_var, low, high = 0.0, 0.0, bt.VAR_ONE, 0
+    for trial in range(3000):
+        scale = int(rng.choice([0, 1, 200, 4096, 30000, bt.QAM_BS_MAX]) if trial % 3 == 0
+                    else rng.integers(1, 60000))
+        app = rng.integers(0, 1024, 16) >> int(rng.integers(0, 10))
+        app[rng.integers(0, 16)] = 0
+        re, im, variance = bt.qam_soft_symbol(app, scale)
+        mean, reference = float_soft_symbol(app, scale / 4096)
+        low, high = min(low, variance), max(high, variance)
+        # the exponent table rounds its argument to a quarter, so compare against that rounding too
+        rounded = np.minimum(63, (np.asarray(app) * scale + 4096) >> 13)
+        mean_q, reference_q = float_soft_symbol(rounded, 2.0)
+        worst_soft = max(worst_soft, abs(complex(re, im) / 2 ** 14 - mean_q) * 2 ** 14)
+        worst_var = max(worst_var, abs(variance / 2 ** 15 - reference_q) * 2 ** 15)
+    check("16-QAM variance terms stay within 0 and Es", low >= 0 and high <= bt.VAR_ONE, f"{low} .. {high}")
+    check("16-QAM soft symbols within their error bound of floating point", worst_soft <= QAM_SOFT_LSB,
+          f"largest error {worst_soft:.1f} LSB of Q1.14 (bound {QAM_SOFT_LSB})")
+    check("16-QAM variance terms within their error bound of floating point", worst_var <= QAM_VAR_LSB,
+          f"largest error {worst_var:.1f} LSB of Q1.15 (bound {QAM_VAR_LSB})")
+    q0, var = 3 << 21, 20000
+    expected = (q0 / 2 ** 22) / (10 * (1 - (var / 2 ** 15) * (q0 / 2 ** 22)))
+    got = bt.qam_soft_scale(var, q0) / 4096
+    check("16-QAM soft scale B", abs(got / expected - 1) < 1e-3 and bt.qam_soft_scale(var, 0) == 0,
+          f"{got:.5f} vs {expected:.5f}")
+
+
+def test_qam_decoder():
+    rng = np.random.default_rng(204)
+    table = bt.qam16_table()
+    _, inputs = link.qam_message(rng)
+    symbols, _ = bt.encode_symbols(table, inputs)
+    mi = np.array([16 * bt.QAM_KI[c] for c in symbols])
+    mq = np.array([16 * bt.QAM_KQ[c] for c in symbols])
+    result = bt.max_log_map_qam(table, mi, mq)
+    best = all(result["app"][t, symbols[t]] == 0 and sorted(result["app"][t])[1] > 0 for t in range(bt.N))
+    check("noiseless 16-QAM codeword decodes exactly",
+          np.array_equal(result["symbols"], inputs) and best and bt.crc_check(result["hard"], 1, bt.QAM_MSG_BITS)
+          and not bt.monitor.events)
+
+    errors, window_diff = 0, 0
+    for sigma in (0.5, 0.8):
+        _, inputs = link.qam_message(rng)
+        symbols, _ = bt.encode_symbols(table, inputs)
+        points = np.array([complex(bt.QAM_KI[c], bt.QAM_KQ[c]) for c in symbols])
+        received = points + (rng.normal(0, sigma, bt.N) + 1j * rng.normal(0, sigma, bt.N))
+        mi = np.clip(np.rint(16 * received.real), -127, 127).astype(np.int64)
+        mq = np.clip(np.rint(16 * received.imag), -127, 127).astype(np.int64)
+        result = bt.max_log_map_qam(table, mi, mq)
+        if sigma == 0.5:
+            errors = int(np.sum(result["symbols"][:1022] != inputs[:1022]))
+        reference = fl.map_decode_qam(table, np.array(bt.symbol_metrics(mi, mq), dtype=float))
+        window_diff = max(window_diff, int(np.sum(reference["hard"] != result["hard"])))
+    check("16-QAM encoder and decoder round trip at 0.5 grid units of noise", errors == 0, f"{errors} symbol errors")
+    check("windowed 16-QAM decoder agrees with the unwindowed one", window_diff <= WINDOW_HARD_DIFF,
+          f"{window_diff} differing decisions")
+    check("16-QAM path metrics stay within their spread", not bt.monitor.events, str(bt.monitor.events[:2]))
+
+
+def test_qam_first_iteration():
+    rng = np.random.default_rng(205)
+    modes = [1, 0, 1, 1, 0, 1, 0, 0]
+    block = link.make_block(rng, 0x2F, 0xF, 9.0, modes=modes)
+    received, h, n0 = float_inputs(block)
+    var = np.array([1.0 if (0x2F >> u) & 1 else 0.0 for u in range(bt.NU)])
+    z, q0 = fl.detect(received, h, n0, var, np.zeros((bt.NU, bt.N)), 0x2F, 0xF, 0)
+    estimate, gains = fl.linear_mmse(received, h, n0, 0x2F, 0xF)
+    worst_mmse = max(relative_rms(z[u], estimate[u]) for u in range(bt.NU) if (0x2F >> u) & 1)
+    check("iteration 1 with 16-QAM users equals plain linear MMSE (floating point)", worst_mmse <= MMSE_REL,
+          f"z {worst_mmse:.1e} (bound {MMSE_REL:.0e})")
+    vbar = {u: bt.Cx.zeros(bt.N, dtype=np.int64) for u in range(bt.NU)}
+    outputs = bittrue_detector(block, [bt.VAR_ONE if (0x2F >> u) & 1 else 0 for u in range(bt.NU)], vbar, 0)
+    worst = max(relative_rms(zb, z[u]) for u, (zb, _) in outputs.items())
+    check("bit-true detector with 16-QAM users, iteration 1, against floating point", worst <= FIRST_Z_REL,
+          f"z {worst:.2e} (bound {FIRST_Z_REL:.0e})")
+
+
+def test_qam_whole_job():
+    rng = np.random.default_rng(206)
+    modes = [1, 1, 0, 1, 0, 0, 0, 0]
+    block = link.make_block(rng, 0x0F, 0xF, 11.0, modes=modes)
+    caps = [3] * bt.NU
+    result = bt.detect_job(block["samples"], block["h"], block["n0"], block["eh"], 0x0F, 0xF, modes, caps,
+                           block["tables"], 64)
+    lengths = {0: bt.QPSK_PAYLOAD_BITS, 1: bt.QAM_PAYLOAD_BITS}
+    errors = sum(int(np.sum(r["hard"][:lengths[modes[u]]] != block["payloads"][u]))
+                 for u, r in result["released"].items())
+    check("bit-true mixed job at 11 dB decodes every user",
+          all(r["crc_ok"] for r in result["released"].values()) and errors == 0 and len(result["released"]) == 4,
+          f"{errors} payload errors")
+    received, h, n0 = float_inputs(block)
+    floating = fl.detect_job(received, h, n0, 0x0F, 0xF, caps, block["tables"], modes=modes)
+    check("floating-point mixed job at 11 dB decodes every user",
+          all(r["crc_ok"] for r in floating["released"].values()) and len(floating["released"]) == 4)
+    same = all(result["released"][u]["iterations"] == floating["released"][u]["iterations"] for u in range(4))
+    gap = max(abs(result["iterations"][1]["var"][u] / bt.VAR_ONE - floating["iterations"][1]["var"][u])
+              for u in range(4) if modes[u]) if len(result["iterations"]) > 1 and len(floating["iterations"]) > 1 else 1.0
+    check("bit-true 16-QAM variances within their error bound of floating point", same and gap <= QAM_JOB_VAR,
+          f"largest difference {gap:.4f} of Es in iteration 2 (bound {QAM_JOB_VAR})")
+
+
 def main():
     started = time.time()
     for test in (test_shift_rules, test_forward_transform, test_inverse_transform, test_recip,
                  test_first_iteration_is_linear_mmse, test_bittrue_against_float, test_solver_corners,
                  test_llr_saturation, test_soft_values, test_crc, test_trellis, test_noiseless_codeword,
-                 test_decoder_round_trip, test_whole_job):
+                 test_decoder_round_trip, test_whole_job, test_qam_constellation, test_qam_trellis, test_qam_metrics,
+                 test_qam_soft_values, test_qam_decoder, test_qam_first_iteration, test_qam_whole_job):
         bt.monitor.clear()
         try:
             test()
