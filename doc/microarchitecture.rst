@@ -414,6 +414,7 @@ map_llr_data             out   32           QPSK: ``L0(j)``, ``L1(j)``, ``L0(j+5
                                             ``MQ(j+512)`` in the same places
 map_llr_last             out   1            beat 511
 dec_ext_*                in                 as driven by pfd_dec
+dec_app_data             in    320          as driven by pfd_dec
 map_sv_valid             out   2            soft-value beat per lane
 map_sv_step              out   20           trellis step ``t`` per lane
 map_sv_data              out   64           per lane, soft components of code bits ``2t`` and
