@@ -806,11 +806,12 @@ table length are dropped.
 
 The builder writes the other direction one entry at a time by read-modify-write. It walks the source
 direction through a two-word stream of its own, and source entry ``i`` with value ``v`` writes ``i``
-into slot ``v mod 16`` of destination word ``v / 16``. The bank's port alternates between read and
-write cycles. A read cycle reads the next source word when the builder holds fewer than two, and
-otherwise the destination word of the next entry. An entry's read reaches the macro one cycle after
-its read cycle, the data is registered in the next cycle, the merge in the one after, and the merged
-word is written in the following write cycle, four cycles after the read.
+into slot ``v mod 16`` of destination word ``v / 16``. The builder makes a read request and a write
+request in alternate cycles, so the bank's port alternates between reads and writes. A read request
+fetches the next source word when the builder holds fewer than two (counting its read in flight),
+and otherwise the destination word of the next entry. The read reaches the macro in the next cycle,
+its data is registered in the cycle after, the merged word is registered in the write request one
+cycle later, and the macro writes it in the following cycle, four cycles after the read request.
 
 The read of entry ``i + 1`` therefore reaches the macro before the write of entry ``i``, while every
 older write has already landed. An entry that falls in the same destination word as the entry before
