@@ -29,16 +29,17 @@ PIVOT_FLOOR = 64
 SEED = 1
 MODELS = ("float", "bittrue")
 
-# Eb counts payload bits: a block carries 1,006 of them in 1,024 unit-energy symbols, while the
+# Eb counts payload bits: a QPSK block carries 1,006 of them in 1,024 unit-energy symbols, while the
 # link generator takes Eb = Es, so its argument sits 0.077 dB below the Eb/N0 reported here
-PAYLOAD_PER_SYMBOL = bt.QPSK_PAYLOAD_BITS / bt.N
-LINK_OFFSET_DB = 10 * math.log10(PAYLOAD_PER_SYMBOL)
+PAYLOAD_BITS = {bt.QPSK: bt.QPSK_PAYLOAD_BITS, bt.QAM16: bt.QAM_PAYLOAD_BITS}
 
 CHANNELS = {
     "equal5": {"profile": "equal5", "users": 0x3F, "antennas": 0xF, "index": 1,
                "title": "equal-power 5-tap channel, 6 users, 4 antennas"},
     "sui5": {"profile": "sui5", "users": 0x03, "antennas": 0x3, "index": 2,
              "title": "SUI-5 profile, 2 users, 2 antennas"},
+    "qam5": {"profile": "equal5", "users": 0x0F, "antennas": 0xF, "index": 3, "mode": bt.QAM16,
+             "title": "equal-power 5-tap channel, 4 16-QAM users, 4 antennas"},
 }
 
 # full run: Eb/N0 points in dB and blocks per point
@@ -54,13 +55,21 @@ SHORT_PLAN = {
     "equal5": {"ebn0": [-1.0, 1.0], "blocks": 16},
     "sui5": {"ebn0": [4.0, 7.0], "blocks": 48},
 }
+# 16-QAM run, outside the requirement's target, on the first blocks of its own seeds
+QAM_PLAN = {
+    "qam5": {"ebn0": [4.0, 5.0, 6.0, 7.0], "blocks": 24},
+}
 SHORT_BER_FACTOR = 3.0
 SHORT_DECODED_FRACTION = 0.9
 
 
-def link_ebn0_db(ebn0_db):
-    """The link generator's Eb/N0 argument (Eb = Es) for an Eb/N0 per payload bit."""
-    return ebn0_db + LINK_OFFSET_DB
+def mode_of(channel):
+    return CHANNELS[channel].get("mode", bt.QPSK)
+
+
+def link_ebn0_db(ebn0_db, mode=bt.QPSK):
+    """The link generator's Eb/N0 argument (its Es/N0) for an Eb/N0 per payload bit."""
+    return ebn0_db + 10 * math.log10(PAYLOAD_BITS[mode] / bt.N)
 
 
 def block_rng(channel, block):
@@ -70,8 +79,10 @@ def block_rng(channel, block):
 
 def generate(channel, ebn0_db, block):
     config = CHANNELS[channel]
+    mode = mode_of(channel)
     return link.make_block(block_rng(channel, block), config["users"], config["antennas"],
-                           link_ebn0_db(ebn0_db), profile=config["profile"])
+                           link_ebn0_db(ebn0_db, mode), profile=config["profile"],
+                           modes=[mode] * bt.NU if mode != bt.QPSK else None)
 
 
 def float_inputs(block):
@@ -88,23 +99,25 @@ def run_task(task):
     block = generate(channel, ebn0_db, block_index)
     users, antennas = config["users"], config["antennas"]
     caps = [ITERATIONS] * bt.NU
+    mode = mode_of(channel)
+    modes = [mode] * bt.NU
 
     bt.monitor.clear()
     if model == "bittrue":
         released = bt.detect_job(block["samples"], block["h"], block["n0"], block["eh"], users, antennas,
-                                 [0] * bt.NU, caps, block["tables"], PIVOT_FLOOR, record=False)["released"]
+                                 modes, caps, block["tables"], PIVOT_FLOOR, record=False)["released"]
     else:
         received, h, n0 = float_inputs(block)
-        released = fl.detect_job(received, h, n0, users, antennas, caps, block["tables"])["released"]
+        released = fl.detect_job(received, h, n0, users, antennas, caps, block["tables"], modes=modes)["released"]
     events = sorted({event[0] for event in bt.monitor.events})
     bt.monitor.clear()
 
     errors, failed, iterations = 0, 0, 0
     for u, payload in block["payloads"].items():
-        errors += int(np.sum(released[u]["hard"][:bt.QPSK_PAYLOAD_BITS] != payload))
+        errors += int(np.sum(released[u]["hard"][:PAYLOAD_BITS[mode]] != payload))
         failed += 0 if released[u]["crc_ok"] else 1
         iterations += released[u]["iterations"]
-    return {"task": task, "errors": errors, "bits": bt.QPSK_PAYLOAD_BITS * len(block["payloads"]),
+    return {"task": task, "errors": errors, "bits": PAYLOAD_BITS[mode] * len(block["payloads"]),
             "users": len(block["payloads"]), "failed": failed, "iterations": iterations,
             "events": events}
 
@@ -119,7 +132,7 @@ def tasks_of(plan):
             for block in range(plan[channel]["blocks"]):
                 for model in MODELS:
                     tasks.append((channel, ebn0_db, block, model))
-    cost = {"equal5": 6.0, "sui5": 1.0}
+    cost = {"equal5": 6.0, "sui5": 1.0, "qam5": 6.0}
     tasks.sort(key=lambda task: (-cost[task[0]], task[1], task[2]))
     return tasks
 
@@ -184,7 +197,8 @@ def table(channel, plan, totals):
 def header(mode, jobs, seconds):
     return [
         f"BER after {ITERATIONS} iterations with early termination on the CRC, over payload bits",
-        f"Eb/N0 per payload bit and receive antenna (Eb = Es * {bt.N} / {bt.QPSK_PAYLOAD_BITS})",
+        f"Eb/N0 per payload bit and receive antenna (Eb = Es * {bt.N} / {bt.QPSK_PAYLOAD_BITS} for QPSK, "
+        f"Es * {bt.N} / {bt.QAM_PAYLOAD_BITS} for 16-QAM)",
         f"mode {mode}, seed {SEED}, pivot floor {PIVOT_FLOOR}, {jobs} workers, run time {seconds / 60:.1f} min",
         "failed: user blocks whose CRC fails after their last iteration, iter: mean iterations per user",
         "",
@@ -250,7 +264,7 @@ def parse_plan(base, args):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--mode", choices=("full", "short"), default="full")
+    parser.add_argument("--mode", choices=("full", "short", "qam"), default="full")
     parser.add_argument("--out", default="build/ber", help="folder of the report")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--channel", action="append", choices=sorted(CHANNELS), help="run this channel only")
@@ -258,7 +272,7 @@ def main():
     parser.add_argument("--blocks", type=int, help="replace the blocks per point")
     args = parser.parse_args()
 
-    plan = parse_plan(FULL_PLAN if args.mode == "full" else SHORT_PLAN, args)
+    plan = parse_plan({"full": FULL_PLAN, "short": SHORT_PLAN, "qam": QAM_PLAN}[args.mode], args)
     totals, seconds = run(plan, args.jobs)
 
     lines = header(args.mode, args.jobs, seconds)
@@ -267,7 +281,7 @@ def main():
                      f"antennas 0x{CHANNELS[channel]['antennas']:x})")
         lines.extend(table(channel, plan, totals))
         lines.append("")
-    check_lines, passed = (full_check if args.mode == "full" else short_check)(plan, totals)
+    check_lines, passed = (short_check if args.mode == "short" else full_check)(plan, totals)
     lines.extend(check_lines)
     events = sorted(set().union(*(total["events"] for key, total in totals.items() if key[2] == "bittrue")))
     lines.append(f"range monitor of the bit-true runs: {', '.join(events) if events else 'no value left its width'}")
