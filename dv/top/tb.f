@@ -1,8 +1,10 @@
++incdir+dv/top
 -f rtl/pfd.f
 -f rtl/macros_sim.f
 -f dv/checkers/common_checkers.f
 dv/checkers/pfd_ctl_checker.sv
 dv/checkers/pfd_sch_checker.sv
+dv/checkers/pfd_ram_flip.sv
 dv/checkers/pfd_formal_props.sv
 dv/top/pfd_top_checker.sv
 dv/top/tb_top_taps.sv

@@ -1,0 +1,170 @@
+package pfd_ram_flip_pkg;
+
+  // request: flip bit 0 of the word that the read number skip after the arming returns, in the
+  // first storage array whose path contains pattern, or its parity bit 0 in a flop array
+  string pattern = "";
+  int skip = 0;
+  int generation = 0;
+  bit armed = 1'b0;
+  bit parity_bit = 1'b0;
+
+  // result
+  bit done = 1'b0;
+  string flipped_path = "";
+  int flipped_address = -1;
+
+  function automatic bit contains(input string text, input string part);
+    if (part.len() == 0) return 1'b1;
+    for (int index = 0; index + part.len() <= text.len(); index++) begin
+      if (text.substr(index, index + part.len() - 1) == part) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void arm(input string where, input int reads, input bit check_bit);
+    pattern = where;
+    skip = reads;
+    parity_bit = check_bit;
+    generation++;
+    done = 1'b0;
+    flipped_path = "";
+    flipped_address = -1;
+    armed = 1'b1;
+  endfunction
+
+  function automatic void disarm();
+    armed = 1'b0;
+  endfunction
+
+  // counts a read of one array and says whether its word is the one to flip
+  function automatic bit claim(input string path, inout int generation_seen, inout bit selected,
+                               inout int reads, input int address);
+    if (!armed || done) return 1'b0;
+    if (generation_seen != generation) begin
+      generation_seen = generation;
+      selected = contains(path, pattern);
+      reads = 0;
+    end
+    if (!selected) return 1'b0;
+    reads++;
+    if (reads - 1 != skip) return 1'b0;
+    done = 1'b1;
+    flipped_path = path;
+    flipped_address = address;
+    return 1'b1;
+  endfunction
+
+endpackage
+
+// Beside every storage array: in each macro model, and in each wrapper whose array is built from
+// flops. A read is seen at the falling edge before the rising edge that performs it, so the
+// flipped word is the one that read returns.
+module pfd_ram_flip_flops #(
+    parameter int DEPTH = 64,
+    parameter int WIDTH = 32,
+    parameter int WORD  = 36,
+    parameter bit STORE = 1'b0
+) (
+    input logic                     clk,
+    input logic                     read,
+    input logic [$clog2(DEPTH)-1:0] addr
+);
+
+  import pfd_ram_flip_pkg::*;
+
+  if (STORE) begin : g_store
+    string path;
+    int generation_seen = -1;
+    bit selected = 1'b0;
+    int reads = 0;
+
+    initial begin
+      path = $sformatf("%m");
+      if ($test$plusargs("storage_list")) $display("storage %s: %0d x %0d", path, DEPTH, WORD);
+    end
+
+    always @(negedge clk) begin
+      if (armed && read === 1'b1 && !$isunknown(addr)) begin
+        if (claim(path, generation_seen, selected, reads, int'(addr))) begin
+          if (parity_bit) g_flops.mem[addr][WIDTH] = ~g_flops.mem[addr][WIDTH];
+          else g_flops.mem[addr][0] = ~g_flops.mem[addr][0];
+        end
+      end
+    end
+  end
+
+endmodule
+
+module pfd_ram_flip_macro #(
+    parameter int DEPTH = 64,
+    parameter int WORD  = 32
+) (
+    input logic                     clk,
+    input logic                     read,
+    input logic [$clog2(DEPTH)-1:0] addr
+);
+
+  import pfd_ram_flip_pkg::*;
+
+  string path;
+  int generation_seen = -1;
+  bit selected = 1'b0;
+  int reads = 0;
+
+  initial begin
+    path = $sformatf("%m");
+    if ($test$plusargs("storage_list")) $display("storage %s: %0d x %0d", path, DEPTH, WORD);
+  end
+
+  always @(negedge clk) begin
+    if (armed && read === 1'b1 && !$isunknown(addr)) begin
+      if (claim(path, generation_seen, selected, reads, int'(addr))) begin
+        u_macro.mem[addr][0] = ~u_macro.mem[addr][0];
+      end
+    end
+  end
+
+endmodule
+
+// arrays of up to 4,096 stored bits are flops inside the wrapper
+bind pfd_ram_sp pfd_ram_flip_flops #(
+    .DEPTH(DEPTH),
+    .WIDTH(WIDTH),
+    .WORD (WIDTH + (WIDTH + 7) / 8),
+    .STORE(DEPTH * (WIDTH + (WIDTH + 7) / 8) <= 4096)
+) u_flip (
+    .clk (clk),
+    .read(en && !we),
+    .addr(addr)
+);
+
+bind pfd_ram_tp pfd_ram_flip_flops #(
+    .DEPTH(DEPTH),
+    .WIDTH(WIDTH),
+    .WORD (WIDTH + (WIDTH + 7) / 8),
+    .STORE(DEPTH * (WIDTH + (WIDTH + 7) / 8) <= 4096)
+) u_flip (
+    .clk (clk),
+    .read(rd_en),
+    .addr(rd_addr)
+);
+
+// macros
+bind fakeram7_128x64 pfd_ram_flip_macro #(.DEPTH(128), .WORD(64)) u_flip (.clk(clk), .read(ce_in && !we_in), .addr(addr_in));
+bind fakeram7_2048x39 pfd_ram_flip_macro #(.DEPTH(2048), .WORD(39)) u_flip (.clk(clk), .read(ce_in && !we_in), .addr(addr_in));
+bind fakeram7_256x256 pfd_ram_flip_macro #(.DEPTH(256), .WORD(256)) u_flip (.clk(clk), .read(ce_in && !we_in), .addr(addr_in));
+bind fakeram7_256x32 pfd_ram_flip_macro #(.DEPTH(256), .WORD(32)) u_flip (.clk(clk), .read(ce_in && !we_in), .addr(addr_in));
+bind fakeram7_256x34 pfd_ram_flip_macro #(.DEPTH(256), .WORD(34)) u_flip (.clk(clk), .read(ce_in && !we_in), .addr(addr_in));
+bind fakeram7_64x21 pfd_ram_flip_macro #(.DEPTH(64), .WORD(21)) u_flip (.clk(clk), .read(ce_in && !we_in), .addr(addr_in));
+bind fakeram7_64x25 pfd_ram_flip_macro #(.DEPTH(64), .WORD(25)) u_flip (.clk(clk), .read(ce_in && !we_in), .addr(addr_in));
+bind fakeram7_64x256 pfd_ram_flip_macro #(.DEPTH(64), .WORD(256)) u_flip (.clk(clk), .read(ce_in && !we_in), .addr(addr_in));
+bind fakeram7_64x28 pfd_ram_flip_macro #(.DEPTH(64), .WORD(28)) u_flip (.clk(clk), .read(ce_in && !we_in), .addr(addr_in));
+bind fakeram_256x128 pfd_ram_flip_macro #(.DEPTH(256), .WORD(128)) u_flip (.clk(clk), .read(ce_in && !we_in), .addr(addr_in));
+bind fakeram_256x64 pfd_ram_flip_macro #(.DEPTH(256), .WORD(64)) u_flip (.clk(clk), .read(ce_in && !we_in), .addr(addr_in));
+bind fakeram_32x46 pfd_ram_flip_macro #(.DEPTH(32), .WORD(46)) u_flip (.clk(clk), .read(ce_in && !we_in), .addr(addr_in));
+bind fakeram_512x8 pfd_ram_flip_macro #(.DEPTH(512), .WORD(8)) u_flip (.clk(clk), .read(ce_in && !we_in), .addr(addr_in));
+bind fakeram_64x20 pfd_ram_flip_macro #(.DEPTH(64), .WORD(20)) u_flip (.clk(clk), .read(ce_in && !we_in), .addr(addr_in));
+bind fakeram_64x22 pfd_ram_flip_macro #(.DEPTH(64), .WORD(22)) u_flip (.clk(clk), .read(ce_in && !we_in), .addr(addr_in));
+bind fakeregfile_128x64 pfd_ram_flip_macro #(.DEPTH(128), .WORD(64)) u_flip (.clk(rclk), .read(ren_in), .addr(raddr_in));
+bind fakeregfile_32x46 pfd_ram_flip_macro #(.DEPTH(32), .WORD(46)) u_flip (.clk(rclk), .read(ren_in), .addr(raddr_in));
+bind fakeregfile_64x64 pfd_ram_flip_macro #(.DEPTH(64), .WORD(64)) u_flip (.clk(rclk), .read(ren_in), .addr(raddr_in));
