@@ -1214,6 +1214,8 @@ module tb_top;
     pushes = 0;
   endtask
 
+  `include "tb_top_ctl.sv"
+
   initial begin
     if (!$value$plusargs("vectors=%s", vector_dir)) $fatal(1, "no +vectors=DIR");
     void'($value$plusargs("seed=%d", seed));
@@ -1271,6 +1273,7 @@ module tb_top;
     end
     $display("case %s, seed %0d, input gaps %0d%%, output stalls %0d%%%s", case_name, seed,
              gap_percent, stall_percent, options);
+    if (ctl_test != "") ctl_main();
 
     rst_n = 1'b1;
     #1 rst_n = 1'b0;

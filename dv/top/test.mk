@@ -16,7 +16,10 @@ TOP_TESTS := eight-users:top_eight_users_cap1 \
 	target-eight-iterations:top_eight_users_cap8 \
 	six-users:top_6users \
 	real-time:top_real_time \
-	idle-gap:top_idle_gap
+	idle-gap:top_idle_gap \
+	reset-ports:top_reset_ports \
+	registers-irq:top_registers \
+	parity:top_parity
 
 # extra testbench arguments per test; the targets are the requirements' cycle counts
 TOP_ARGS_unqueued-block := +unqueued_block
@@ -27,6 +30,9 @@ TOP_ARGS_target-five-iterations := +bits_target=45000
 TOP_ARGS_target-eight-iterations := +status_target=70000
 TOP_ARGS_real-time := +block_period=72500 +status_target=70000 +max_cycles=900000
 TOP_ARGS_idle-gap := +push_after_record +block_period=60000
+TOP_ARGS_reset-ports := +ctl_test=reset
+TOP_ARGS_registers-irq := +ctl_test=registers
+TOP_ARGS_parity := +ctl_test=parity +max_cycles=2000000
 
 TOP_NAMES := $(foreach t,$(TOP_TESTS),$(word 1,$(subst :, ,$(t))))
 TESTS += $(foreach n,$(TOP_NAMES),top-$(n)-sim top-$(n)-verilator)

@@ -1,0 +1,820 @@
+  // reset, register, interrupt and parity tests, run with +ctl_test=NAME
+
+  localparam logic [11:0] AddrDesc0 = 12'h020;
+  localparam logic [11:0] AddrDesc1 = 12'h024;
+  localparam logic [11:0] AddrPermData = 12'h054;
+  localparam logic [11:0] AddrCntJobs = 12'h070;
+  localparam logic [11:0] AddrCntCrcFail = 12'h074;
+  localparam logic [11:0] AddrCntPivot = 12'h078;
+  localparam logic [11:0] AddrCntSat = 12'h07c;
+  localparam int CtlIrqRecord = 0;
+  localparam int CtlIrqPush = 1;
+  localparam int CtlIrqTable = 2;
+  localparam int CtlIrqParity = 3;
+  localparam int CtlFirstEdge = 4;
+  localparam int CtlDetectSlack = 16;
+  localparam int CtlWaitLimit = 400000;
+
+  string ctl_test = "";
+  int ctl_resets = 0;
+  bit ctl_quiet_checks = 1'b0;
+
+  // every ready and valid output of the block, low in reset
+  function automatic string ctl_loud_outputs();
+    string loud = "";
+    if (s_axi_awready !== 1'b0) loud = {loud, " awready"};
+    if (s_axi_wready !== 1'b0) loud = {loud, " wready"};
+    if (s_axi_arready !== 1'b0) loud = {loud, " arready"};
+    if (s_axi_bvalid !== 1'b0) loud = {loud, " bvalid"};
+    if (s_axi_rvalid !== 1'b0) loud = {loud, " rvalid"};
+    for (int port = 0; port < Ports; port++) begin
+      if (in_ready[port] !== 1'b0) loud = {loud, $sformatf(" tready of input %0d", port)};
+    end
+    if (m_axis_bits_tvalid !== 1'b0) loud = {loud, " m_axis_bits_tvalid"};
+    if (m_axis_status_tvalid !== 1'b0) loud = {loud, " m_axis_status_tvalid"};
+    if (irq !== 1'b0) loud = {loud, " irq"};
+    return loud;
+  endfunction
+
+  // at once when reset is asserted, and on both clock edges while it is held
+  always @(negedge rst_n) begin
+    if (ctl_quiet_checks) begin
+      #0.2;
+      check(ctl_loud_outputs() == "", {"just after rst_n fell, high:", ctl_loud_outputs()});
+    end
+  end
+
+  always @(clk) begin
+    if (ctl_quiet_checks && !rst_n) begin
+      #0.1;
+      if (!rst_n) check(ctl_loud_outputs() == "", {"while rst_n is low, high:", ctl_loud_outputs()});
+    end
+  end
+
+  task automatic ctl_assert_reset(input int cycles);
+    @(posedge clk);
+    #0.7 rst_n = 1'b0;
+    ctl_resets++;
+    $display("%0d: reset %0d asserted", cycle, ctl_resets);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // testbench state that a reset of the block discards
+  task automatic ctl_forget_traffic();
+    for (int port = 0; port < Ports; port++) begin
+      port_beats[port].delete();
+      port_go[port] = 1'b0;
+    end
+    packet_now.delete();
+    status_word = 0;
+    status_valid_noted = 1'b0;
+    s_axi_awvalid = 1'b0;
+    s_axi_wvalid = 1'b0;
+    s_axi_bready = 1'b0;
+    s_axi_arvalid = 1'b0;
+    s_axi_rready = 1'b0;
+    axil_busy = 1'b0;
+  endtask
+
+  // a block of random beats with the given number on every port
+  task automatic ctl_queue_stray_block(input logic [15:0] number);
+    int length;
+    int unsigned random_state = 32'h5a5a_1234 ^ number;
+    for (int port = 0; port < Ports; port++) begin
+      length = (port == EstPort) ? EstBeats : StrayPrefix + PFD_N;
+      for (int beat = 0; beat < length; beat++) begin
+        random_state = next_random(random_state);
+        port_beats[port].push_back({
+                                   random_state & (port == EstPort ? 32'h00ff_ffff : 32'hffff_ffff),
+                                   beat == 0 ? start_tuser(number) : 25'd0,
+                                   beat == length - 1
+                                   });
+      end
+    end
+  endtask
+
+  // Releases reset at a falling edge with a write and a read on the register port and a start
+  // beat on every input port already offered, and checks that each is accepted on the fourth
+  // rising edge. The start beats open a block with no job queued, which is taken whole.
+  task automatic ctl_release(input logic [15:0] number, input logic [11:0] write_address,
+                             input logic [31:0] write_data, input logic [11:0] read_address,
+                             input logic [31:0] read_expected);
+    int aw_edge = 0;
+    int w_edge = 0;
+    int ar_edge = 0;
+    int b_edge = 0;
+    int r_edge = 0;
+    int port_edge[Ports];
+    int stalls_before[Ports];
+    logic [1:0] write_response = 2'bxx;
+    logic [1:0] read_response = 2'bxx;
+    logic [31:0] read_data = 32'hx;
+    ctl_queue_stray_block(number);
+    for (int port = 0; port < Ports; port++) begin
+      port_edge[port] = 0;
+      stalls_before[port] = port_stalls[port];
+      port_go[port] = 1'b1;
+      in_valid[port] = 1'b1;
+      {in_data[port], in_user[port], in_last[port]} = port_beats[port][0];
+    end
+    axil_busy = 1'b1;
+    s_axi_awvalid = 1'b1;
+    s_axi_awaddr = write_address;
+    s_axi_wvalid = 1'b1;
+    s_axi_wdata = write_data;
+    s_axi_wstrb = 4'hf;
+    s_axi_bready = 1'b1;
+    s_axi_arvalid = 1'b1;
+    s_axi_araddr = read_address;
+    s_axi_rready = 1'b1;
+    rst_n = 1'b1;
+    for (int edges = 1; edges <= 40; edges++) begin
+      #(SampleDelay);
+      if (s_axi_awvalid && s_axi_awready && aw_edge == 0) aw_edge = edges;
+      if (s_axi_wvalid && s_axi_wready && w_edge == 0) w_edge = edges;
+      if (s_axi_arvalid && s_axi_arready && ar_edge == 0) ar_edge = edges;
+      if (s_axi_bvalid && s_axi_bready && b_edge == 0) begin
+        b_edge = edges;
+        write_response = s_axi_bresp;
+      end
+      if (s_axi_rvalid && s_axi_rready && r_edge == 0) begin
+        r_edge = edges;
+        read_response = s_axi_rresp;
+        read_data = s_axi_rdata;
+      end
+      for (int port = 0; port < Ports; port++) begin
+        if (in_valid[port] && in_ready[port] && port_edge[port] == 0) port_edge[port] = edges;
+      end
+      @(negedge clk);
+      if (aw_edge > 0) s_axi_awvalid = 1'b0;
+      if (w_edge > 0) s_axi_wvalid = 1'b0;
+      if (ar_edge > 0) s_axi_arvalid = 1'b0;
+      if (b_edge > 0) s_axi_bready = 1'b0;
+      if (r_edge > 0) s_axi_rready = 1'b0;
+    end
+    s_axi_awvalid = 1'b0;
+    s_axi_wvalid = 1'b0;
+    s_axi_arvalid = 1'b0;
+    s_axi_bready = 1'b0;
+    s_axi_rready = 1'b0;
+    axil_busy = 1'b0;
+    check(aw_edge == CtlFirstEdge && w_edge == CtlFirstEdge, $sformatf(
+          "write offered at the release of reset: address taken on edge %0d, data on edge %0d, expected %0d",
+          aw_edge,
+          w_edge,
+          CtlFirstEdge
+          ));
+    check(ar_edge == CtlFirstEdge, $sformatf(
+          "read offered at the release of reset taken on edge %0d, expected %0d", ar_edge, CtlFirstEdge
+          ));
+    check(b_edge > 0 && write_response === RespOkay, $sformatf(
+          "first write %03h: response %0d on edge %0d", write_address, write_response, b_edge));
+    check(r_edge > 0 && read_response === RespOkay && read_data === read_expected, $sformatf(
+          "first read %03h in the cycle of the first write: %h (response %0d), expected %h",
+          read_address,
+          read_data,
+          read_response,
+          read_expected
+          ));
+    for (int port = 0; port < Ports; port++) begin
+      check(port_edge[port] == CtlFirstEdge, $sformatf(
+            "start beat offered on input %0d at the release of reset taken on edge %0d, expected %0d",
+            port,
+            port_edge[port],
+            CtlFirstEdge
+            ));
+    end
+    $display("%0d: after reset %0d: aw %0d w %0d ar %0d b %0d r %0d, inputs %0d %0d %0d %0d %0d",
+             cycle, ctl_resets, aw_edge, w_edge, ar_edge, b_edge, r_edge, port_edge[0],
+             port_edge[1], port_edge[2], port_edge[3], port_edge[4]);
+
+    // no job is queued, so the block goes without backpressure after the first three edges
+    while (!sources_idle()) @(negedge clk);
+    for (int port = 0; port < Ports; port++) begin
+      check(port_stalls[port] - stalls_before[port] == CtlFirstEdge - 1, $sformatf(
+            "input %0d held off the block sent after reset for %0d cycles, expected %0d",
+            port,
+            port_stalls[port] - stalls_before[port],
+            CtlFirstEdge - 1
+            ));
+      port_go[port] = 1'b0;
+    end
+  endtask
+
+  // what reset leaves in the registers; CTRL was written by the first access
+  task automatic ctl_reset_values(input logic [31:0] ctrl);
+    read_expect(AddrId, IdValue, 32'hffff_ffff, "ID after reset");
+    read_expect(AddrCtrl, ctrl, 32'hffff_ffff, "CTRL after reset and the first write");
+    read_expect(AddrStatus, 32'd0, 32'hffff_ffff, "STATUS after reset");
+    read_expect(AddrIrqStatus, 32'd0, 32'hffff_ffff, "IRQ_STATUS after reset");
+    read_expect(AddrIrqEnable, 32'd0, 32'hffff_ffff, "IRQ_ENABLE after reset");
+    for (int index = 0; index < 6; index++) begin
+      read_expect(AddrDesc0 + 12'(4 * index), 32'd0, 32'hffff_ffff, $sformatf(
+                  "DESC%0d after reset", index));
+    end
+    read_expect(AddrPushCount, 32'd0, 32'hffff_ffff, "PUSH_COUNT after reset");
+    read_expect(AddrPivotFloor, 32'd64, 32'hffff_ffff, "PIVOT_FLOOR after reset");
+    read_expect(AddrPermCtrl, 32'd0, 32'hffff_ffff, "PERM_CTRL after reset");
+    read_expect(AddrPermValid, 32'd0, 32'h0000_ffff, "PERM_VALID after reset");
+    read_expect(AddrTrellisAddr, 32'd0, 32'hffff_ffff, "TRELLIS_ADDR after reset");
+    read_expect(AddrCntJobs, 32'd0, 32'hffff_ffff, "CNT_JOBS after reset");
+    read_expect(AddrCntCrcFail, 32'd0, 32'hffff_ffff, "CNT_CRC_FAIL after reset");
+    read_expect(AddrCntPivot, 32'd0, 32'hffff_ffff, "CNT_PIVOT after reset");
+    read_expect(AddrCntSat, 32'd0, 32'hffff_ffff, "CNT_SAT after reset");
+    check(irq === 1'b0, "irq high after reset");
+  endtask
+
+  // irq against IRQ_STATUS and IRQ_ENABLE, two cycles after the last write
+  task automatic ctl_irq_expect(input logic [5:0] status, input logic [5:0] enable,
+                                input string what);
+    repeat (2) @(negedge clk);
+    read_expect(AddrIrqStatus, 32'(status), 32'h0000_003f, {"IRQ_STATUS ", what});
+    check(irq === |(status & enable), $sformatf(
+          "%s: irq %b with IRQ_STATUS %h and IRQ_ENABLE %h", what, irq, status, enable));
+  endtask
+
+  // register lines of the vectors, one job at a time
+  int ctl_line = 0;
+
+  task automatic ctl_play_job();
+    logic [31:0] data;
+    logic [1:0] response;
+    int polls;
+    bit pushed = 1'b0;
+    while (ctl_line < register_lines && !pushed) begin
+      if (register_kind[ctl_line] == 8'd0) begin
+        write_expect(register_address[ctl_line], register_data[ctl_line], 4'hf, RespOkay);
+        if (register_address[ctl_line] == AddrPush) begin
+          pushes++;
+          pushed = 1'b1;
+          $display("%0d: job %0d pushed", cycle, pushes);
+        end
+      end else begin
+        polls = 0;
+        do begin
+          axil_read(register_address[ctl_line], data, response);
+          polls++;
+        end while (((data & register_mask[ctl_line]) !== register_data[ctl_line]) && polls < PollLimit);
+        check(polls < PollLimit, $sformatf(
+              "poll of %03h for %h never matched (last %h)",
+              register_address[ctl_line],
+              register_data[ctl_line],
+              data
+              ));
+      end
+      ctl_line++;
+    end
+  endtask
+
+  // the beats of each job's blocks in the vectors
+  int ctl_block_first[Ports][MaxJobs];
+  int ctl_block_count[Ports][MaxJobs];
+
+  task automatic ctl_index_blocks();
+    int job;
+    logic [57:0] beat;
+    for (int port = 0; port < Ports; port++) begin
+      for (int index = 0; index < MaxJobs; index++) ctl_block_count[port][index] = 0;
+      job = -1;
+      for (int index = 0; index < port_file[port].size(); index++) begin
+        beat = port_file[port][index];
+        if (beat[1] && job_of_number.exists(int'(beat[17:2]))) begin
+          job = job_of_number[int'(beat[17:2])];
+          ctl_block_first[port][job] = index;
+        end
+        if (job >= 0) ctl_block_count[port][job]++;
+      end
+    end
+  endtask
+
+  task automatic ctl_send_blocks(input int job, input bit antennas, input bit estimates);
+    for (int port = 0; port < Ports; port++) begin
+      if ((port == EstPort) ? estimates : antennas) begin
+        for (int index = 0; index < ctl_block_count[port][job]; index++) begin
+          port_beats[port].push_back(port_file[port][ctl_block_first[port][job]+index]);
+        end
+        port_go[port] = 1'b1;
+      end
+    end
+  endtask
+
+  task automatic ctl_wait_record(input int job);
+    int waited = 0;
+    while ((records_got <= job || job_packets_got[job] < job_packets_expected[job]) &&
+           waited < CtlWaitLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(waited < CtlWaitLimit, $sformatf(
+          "job tag %02x: no record after %0d cycles", job_tag[job], CtlWaitLimit));
+  endtask
+
+  // headers on m_axis_bits: the tag and cycle of each packet's first beat
+  bit ctl_packet_open = 1'b0;
+  int ctl_header_count = 0;
+  int ctl_header_tag[$];
+  int ctl_header_cycle[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctl_packet_open <= 1'b0;
+    end else if (ctl_test != "" && m_axis_bits_tvalid && m_axis_bits_tready) begin
+      if (!ctl_packet_open) begin
+        ctl_header_tag.push_back(int'(m_axis_bits_tdata[7:0]));
+        ctl_header_cycle.push_back(cycle);
+      end
+      ctl_packet_open <= !m_axis_bits_tlast;
+    end
+  end
+
+  int ctl_flip_cycle = -1;
+
+  always @(posedge clk) begin
+    if (pfd_ram_flip_pkg::armed && pfd_ram_flip_pkg::done && ctl_flip_cycle < 0) begin
+      ctl_flip_cycle = cycle;
+    end
+  end
+
+  // reset alone, in mid-traffic, and the first access after each
+  task automatic ctl_reset_test();
+    int waited;
+    int j0 = 0;
+    int j1 = 1;
+    int j2 = 2;
+    int j3 = 3;
+    int headers_before;
+    int first_beats[Ports];
+    bit address_taken;
+    bit read_taken;
+    string idle;
+    if (job_count != 4) $fatal(1, "the reset test needs a case of four jobs");
+
+    // reset at power-up
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    repeat (10) @(negedge clk);
+    ctl_release(16'(job_number[j3] - 7), AddrCtrl, 32'd1, AddrCtrl, 32'd1);
+    ctl_reset_values(32'd1);
+
+    // reset alone, after every writable register has left its reset value
+    write_expect(AddrPivotFloor, 32'd200, 4'hf, RespOkay);
+    write_expect(AddrTrellisAddr, 32'h0000_0731, 4'hf, RespOkay);
+    write_expect(AddrPermCtrl, 32'h0000_0013, 4'hf, RespOkay);
+    for (int index = 0; index < 6; index++) begin
+      write_expect(AddrDesc0 + 12'(4 * index), 32'h0101_0101 * (index + 1), 4'hf, RespOkay);
+    end
+    write_expect(AddrIrqEnable, 32'h0000_003f, 4'hf, RespOkay);
+    ctl_quiet_checks = 1'b1;
+    ctl_assert_reset(3);
+    ctl_forget_traffic();
+    ctl_release(16'(job_number[j3] - 6), AddrCtrl, 32'd1, AddrCtrl, 32'd1);
+    ctl_reset_values(32'd1);
+    trellis_reset_table();
+
+    // mid-traffic: J0's record stalled, J1's packets leaving, J2's blocks arriving on all five
+    // inputs and two register transactions open
+    write_expect(AddrIrqEnable, 32'd1, 4'hf, RespOkay);
+    ctl_play_job();
+    ctl_play_job();
+    ctl_play_job();
+    force m_axis_status_tready = 1'b0;
+    ctl_send_blocks(j0, 1'b1, 1'b1);
+    ctl_send_blocks(j1, 1'b1, 1'b1);
+    waited = 0;
+    while (!(m_axis_status_tvalid && port_beats[EstPort].size() == 0) && waited < CtlWaitLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(m_axis_status_tvalid === 1'b1, "job 0's record never appeared on m_axis_status");
+    ctl_send_blocks(j2, 1'b0, 1'b1);
+    headers_before = ctl_header_tag.size();
+    waited = 0;
+    while (ctl_header_tag.size() == headers_before && waited < CtlWaitLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(ctl_header_tag.size() > headers_before,
+          "no packet of job 1 left while job 0's record was stalled");
+    ctl_send_blocks(j2, 1'b1, 1'b0);
+    for (int port = 0; port < Ports; port++) first_beats[port] = port_accepted[port];
+
+    // a write whose data never comes, and a read whose data is not taken
+    axil_acquire();
+    s_axi_awvalid = 1'b1;
+    s_axi_awaddr  = AddrIrqEnable;
+    s_axi_arvalid = 1'b1;
+    s_axi_araddr  = AddrId;
+    waited = 0;
+    while ((s_axi_awvalid || s_axi_arvalid || !s_axi_rvalid) && waited < 50) begin
+      #(SampleDelay);
+      address_taken = s_axi_awready;
+      read_taken = s_axi_arready;
+      @(negedge clk);
+      if (address_taken) s_axi_awvalid = 1'b0;
+      if (read_taken) s_axi_arvalid = 1'b0;
+      waited++;
+    end
+    check(!s_axi_awvalid && !s_axi_arvalid && s_axi_rvalid,
+          "register transactions before the mid-traffic reset were not taken");
+
+    // every port busy
+    waited = 0;
+    do begin
+      idle = "";
+      for (int port = 0; port < Ports; port++) begin
+        if (!(in_valid[port] && port_accepted[port] - first_beats[port] >= 8 &&
+              port_beats[port].size() > 8)) begin
+          idle = {idle, $sformatf(" input %0d", port)};
+        end
+      end
+      if (!(m_axis_bits_tvalid && ctl_packet_open)) idle = {idle, " m_axis_bits"};
+      if (!m_axis_status_tvalid) idle = {idle, " m_axis_status"};
+      if (idle != "") @(negedge clk);
+      waited++;
+    end while (idle != "" && waited < 20000);
+    check(idle == "", {"mid-traffic reset: not busy:", idle});
+    $display("%0d: mid-traffic: %0d records, %0d packet headers, inputs at %0d %0d %0d %0d %0d",
+             cycle, records_got, ctl_header_tag.size(), port_accepted[0], port_accepted[1],
+             port_accepted[2], port_accepted[3], port_accepted[4]);
+    ctl_assert_reset(7);
+    release m_axis_status_tready;
+    ctl_forget_traffic();
+    headers_before = ctl_header_tag.size();
+
+    // the first access after the mid-traffic reset opens a block with J3's number, which no
+    // job is waiting for
+    ctl_release(16'(job_number[j3]), AddrCtrl, 32'd1, AddrCtrl, 32'd1);
+    ctl_reset_values(32'd1);
+    trellis_reset_table();
+
+    // a clean job
+    records_got = j3;
+    packet_last_job = -1;
+    packet_last_iterations = 0;
+    pushes = 0;
+`ifndef TB_TOP_NO_TAPS
+    u_taps.current = j3 - 1;
+`endif
+    write_expect(AddrIrqEnable, 32'd1, 4'hf, RespOkay);
+    ctl_play_job();
+    ctl_send_blocks(j3, 1'b1, 1'b1);
+    ctl_wait_record(j3);
+    for (int index = headers_before; index < ctl_header_tag.size(); index++) begin
+      check(ctl_header_tag[index] == job_tag[j3], $sformatf(
+            "packet of job tag %02x at cycle %0d, after the reset that ended it",
+            ctl_header_tag[index],
+            ctl_header_cycle[index]
+            ));
+    end
+    check(job_packets_got[j3] == job_packets_expected[j3], $sformatf(
+          "job tag %02x after reset: %0d of %0d packets",
+          job_tag[j3],
+          job_packets_got[j3],
+          job_packets_expected[j3]
+          ));
+    repeat (QuietCycles) @(negedge clk);
+    check(records_got == j3 + 1, $sformatf("%0d records after the reset, expected one",
+                                          records_got - j3));
+    read_expect(AddrStatus, 32'd0, 32'h0001_031f, "STATUS after the last record");
+    read_expect(AddrPushCount, 32'd1, 32'hffff_ffff, "PUSH_COUNT after one push since reset");
+    read_expect(AddrCntJobs, 32'd1, 32'hffff_ffff, "CNT_JOBS after one record since reset");
+    ctl_irq_expect(6'h01, 6'h01, "after the record");
+  endtask
+
+  // register access types, push refusal, table write refusal and the interrupt
+  task automatic ctl_register_test();
+    logic [31:0] data;
+    logic [31:0] entry;
+    logic [31:0] other;
+    logic [1:0] response;
+    logic [11:0] address;
+    logic [11:0] unmapped[8] = '{12'h018, 12'h01c, 12'h044, 12'h048, 12'h068, 12'h06c, 12'h080, 12'hffc};
+    logic [11:0] rw_address[11] = '{
+        AddrCtrl,
+        AddrIrqEnable,
+        AddrDesc0,
+        AddrDesc1,
+        12'h028,
+        12'h02c,
+        12'h030,
+        12'h034,
+        AddrPivotFloor,
+        AddrPermCtrl,
+        AddrTrellisAddr
+    };
+    logic [31:0] rw_mask[11] = '{
+        32'h0000_0001,
+        32'h0000_003f,
+        32'hffff_ffff,
+        32'h0000_ff0f,
+        32'h01ff_01ff,
+        32'h01ff_01ff,
+        32'h01ff_01ff,
+        32'h01ff_01ff,
+        32'h0001_ffff,
+        32'h0000_001f,
+        32'h0000_07f1
+    };
+    logic [11:0] ro_address[8] = '{
+        AddrId,
+        AddrStatus,
+        AddrPushCount,
+        AddrPermValid,
+        AddrCntJobs,
+        AddrCntCrcFail,
+        AddrCntPivot,
+        AddrCntSat
+    };
+    logic [11:0] wo_address[4] = '{AddrAbort, AddrPush, AddrPermData, AddrPermCommit};
+    int j0 = 0;
+    int j1 = 1;
+    int waited;
+    if (job_count != 17) $fatal(1, "the register test needs a case of 17 jobs");
+
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    repeat (10) @(negedge clk);
+    ctl_quiet_checks = 1'b1;
+    ctl_release(16'(job_number[j0] - 9), AddrCtrl, 32'd1, AddrCtrl, 32'd1);
+    ctl_reset_values(32'd1);
+    trellis_reset_table();
+
+    // read-write registers: every field set, reserved bits zero, then cleared
+    for (int index = 0; index < 11; index++) begin
+      write_expect(rw_address[index], 32'hffff_ffff, 4'hf, RespOkay);
+      read_expect(rw_address[index], rw_mask[index], 32'hffff_ffff, "read-write register set");
+      write_expect(rw_address[index], 32'd0, 4'hf, RespOkay);
+      read_expect(rw_address[index], 32'd0, 32'hffff_ffff, "read-write register cleared");
+    end
+    check(irq === 1'b0, "irq high with IRQ_STATUS clear");
+    write_expect(AddrCtrl, 32'd1, 4'hf, RespOkay);
+    write_expect(AddrPivotFloor, 32'd64, 4'hf, RespOkay);
+
+    // read-only registers ignore writes
+    for (int index = 0; index < 8; index++) begin
+      axil_read(ro_address[index], data, response);
+      write_expect(ro_address[index], ~data, 4'hf, RespOkay);
+      read_expect(ro_address[index], data, 32'hffff_ffff, "read-only register after a write");
+    end
+
+    // IRQ_STATUS cannot be set by a write
+    write_expect(AddrIrqStatus, 32'hffff_ffff, 4'hf, RespOkay);
+    read_expect(AddrIrqStatus, 32'd0, 32'hffff_ffff, "IRQ_STATUS after writing ones");
+
+    // write-only registers: the specification gives no read value, so only the response is checked
+    for (int index = 0; index < 4; index++) begin
+      axil_read(wo_address[index], data, response);
+      check(response === RespOkay, $sformatf(
+            "read of write-only %03h: response %0d", wo_address[index], response));
+      $display("%0d: write-only %03h reads %h", cycle, wo_address[index], data);
+    end
+    write_expect(AddrAbort, 32'h0000_01ff, 4'hf, RespOkay);
+    read_expect(AddrStatus, 32'd0, 32'hffff_ffff, "STATUS after an abort of every job, none queued");
+
+    // partial writes and unmapped addresses
+    write_expect(AddrCtrl, 32'd0, 4'h1, RespSlvErr);
+    read_expect(AddrCtrl, 32'd1, 32'hffff_ffff, "CTRL after a partial write");
+    write_expect(AddrIrqEnable, 32'h3f, 4'he, RespSlvErr);
+    read_expect(AddrIrqEnable, 32'd0, 32'hffff_ffff, "IRQ_ENABLE after a partial write");
+    write_expect(AddrDesc0, 32'hffff_ffff, 4'h0, RespSlvErr);
+    read_expect(AddrDesc0, 32'd0, 32'hffff_ffff, "DESC0 after a write without strobes");
+    write_expect(AddrPush, 32'd1, 4'h7, RespSlvErr);
+    read_expect(AddrPushCount, 32'd0, 32'hffff_ffff, "PUSH_COUNT after a partial write to PUSH");
+    for (int index = 0; index < 8; index++) begin
+      write_expect(unmapped[index], 32'hffff_ffff, 4'hf, RespSlvErr);
+      axil_read(unmapped[index], data, response);
+      check(response === RespSlvErr, $sformatf(
+            "read of unmapped %03h: response %0d", unmapped[index], response));
+    end
+
+    // a table that no job uses takes writes
+    write_expect(AddrTrellisAddr, 32'h0000_0011, 4'hf, RespOkay);
+    axil_read(AddrTrellisData, other, response);
+    write_expect(AddrTrellisData, other ^ 32'h0000_0010, 4'hf, RespOkay);
+    read_expect(AddrTrellisData, other ^ 32'h0000_0010, 32'hffff_ffff, "16-QAM entry after a write");
+    write_expect(AddrTrellisData, other, 4'hf, RespOkay);
+    read_expect(AddrTrellisData, other, 32'hffff_ffff, "16-QAM entry restored");
+
+    // push with a zero antenna mask: refused, bit 1, irq only once enabled
+    write_expect(AddrDesc0, 32'h01_0000_ee | 32'(job_number[j0] - 1) << 8, 4'hf, RespOkay);
+    write_expect(AddrDesc1, 32'h0000_4000, 4'hf, RespOkay);
+    write_expect(12'h028, 32'h0000_0051, 4'hf, RespOkay);
+    write_expect(AddrPush, 32'd1, 4'hf, RespSlvErr);
+    ctl_irq_expect(6'h02, 6'h00, "after a push with no antenna");
+    read_expect(AddrPushCount, 32'd0, 32'hffff_ffff, "PUSH_COUNT after a refused push");
+    read_expect(AddrStatus, 32'd0, 32'h0000_001f, "queue after a refused push");
+    write_expect(AddrIrqEnable, 32'h01, 4'hf, RespOkay);
+    ctl_irq_expect(6'h02, 6'h01, "with only bit 0 enabled");
+    write_expect(AddrIrqEnable, 32'h02, 4'hf, RespOkay);
+    ctl_irq_expect(6'h02, 6'h02, "with bit 1 enabled");
+    write_expect(AddrIrqStatus, 32'h01, 4'hf, RespOkay);
+    ctl_irq_expect(6'h02, 6'h02, "after a one written to a clear bit");
+    write_expect(AddrIrqStatus, 32'h02, 4'hf, RespOkay);
+    ctl_irq_expect(6'h00, 6'h02, "after bit 1 was cleared");
+
+    // a QPSK job queued: its trellis table refuses writes
+    write_expect(AddrIrqEnable, 32'h04, 4'hf, RespOkay);
+    ctl_play_job();
+    write_expect(AddrTrellisAddr, 32'h0000_0010, 4'hf, RespOkay);
+    axil_read(AddrTrellisData, entry, response);
+    write_expect(AddrTrellisData, entry ^ 32'h0000_0010, 4'hf, RespSlvErr);
+    read_expect(AddrTrellisData, entry, 32'hffff_ffff, "QPSK entry after a refused write");
+    ctl_irq_expect(6'h04, 6'h04, "after a table write refused for a queued job");
+    write_expect(AddrIrqStatus, 32'h04, 4'hf, RespOkay);
+    ctl_irq_expect(6'h00, 6'h04, "after bit 2 was cleared");
+    write_expect(AddrTrellisAddr, 32'h0000_0011, 4'hf, RespOkay);
+    write_expect(AddrTrellisData, other ^ 32'h0000_0010, 4'hf, RespOkay);
+    write_expect(AddrTrellisData, other, 4'hf, RespOkay);
+    ctl_irq_expect(6'h00, 6'h04, "after writes to the table no job uses");
+
+    // the same job active
+    ctl_index_blocks();
+    ctl_send_blocks(j0, 1'b1, 1'b1);
+    waited = 0;
+    do begin
+      axil_read(AddrStatus, data, response);
+      waited++;
+    end while (!data[8] && waited < PollLimit);
+    check(data[8] === 1'b1, "STATUS never showed the job processing");
+    write_expect(AddrTrellisAddr, 32'h0000_0010, 4'hf, RespOkay);
+    write_expect(AddrTrellisData, entry ^ 32'h0000_0010, 4'hf, RespSlvErr);
+    read_expect(AddrTrellisData, entry, 32'hffff_ffff, "QPSK entry after a refused write");
+    ctl_irq_expect(6'h04, 6'h04, "after a table write refused for an active job");
+    write_expect(AddrIrqStatus, 32'h04, 4'hf, RespOkay);
+
+    // its record: bit 0
+    write_expect(AddrIrqEnable, 32'h01, 4'hf, RespOkay);
+    ctl_wait_record(j0);
+    ctl_irq_expect(6'h01, 6'h01, "after the first record");
+    write_expect(AddrIrqStatus, 32'h01, 4'hf, RespOkay);
+    ctl_irq_expect(6'h00, 6'h01, "after bit 0 was cleared");
+    write_expect(AddrTrellisData, entry ^ 32'h0000_0010, 4'hf, RespOkay);
+    read_expect(AddrTrellisData, entry ^ 32'h0000_0010, 32'hffff_ffff,
+                "QPSK entry written after the job retired");
+    write_expect(AddrTrellisData, entry, 4'hf, RespOkay);
+    read_expect(AddrTrellisData, entry, 32'hffff_ffff, "QPSK entry restored");
+
+    // a full queue: J1 waits for its blocks and 15 INVALID jobs wait behind it
+    write_expect(AddrIrqEnable, 32'h02, 4'hf, RespOkay);
+    for (int job = j1; job < job_count; job++) ctl_play_job();
+    read_expect(AddrStatus, 32'd16, 32'h0000_001f, "queue of 16 jobs");
+    ctl_irq_expect(6'h00, 6'h02, "with 16 jobs queued");
+    write_expect(AddrPush, 32'd1, 4'hf, RespSlvErr);
+    ctl_irq_expect(6'h02, 6'h02, "after a push to a full queue");
+    read_expect(AddrPushCount, 32'(pushes), 32'hffff_ffff, "PUSH_COUNT after a refused push");
+    read_expect(AddrStatus, 32'd16, 32'h0000_001f, "queue after a refused push");
+    write_expect(AddrIrqStatus, 32'h02, 4'hf, RespOkay);
+    ctl_irq_expect(6'h00, 6'h02, "after bit 1 was cleared");
+    ctl_send_blocks(j1, 1'b1, 1'b1);
+    ctl_wait_record(job_count - 1);
+    repeat (QuietCycles) @(negedge clk);
+    check(records_got == job_count, $sformatf(
+          "%0d records for %0d jobs taken", records_got, job_count));
+    for (int index = 0; index < final_address.size(); index++) begin
+      read_expect(final_address[index], final_value[index], 32'hffff_ffff, "counter at the end");
+    end
+    read_expect(AddrStatus, 32'd0, 32'h0001_031f, "STATUS after the last record");
+    read_expect(AddrPushCount, 32'(pushes), 32'hffff_ffff, "PUSH_COUNT at the end");
+  endtask
+
+  // buffers by kind: a part of the path of their storage arrays
+  function automatic string ctl_parity_path(input string kind);
+    case (kind)
+      "sample": return "u_fft.u_slots.g_ram[";
+      "estimate": return "u_sch.u_estfrm.g_slot[";
+      "r": return "u_sch.u_buf.g_stream[0].";
+      "vbar": return "u_sch.u_buf.g_stream[4].";
+      "y": return "u_sch.u_buf.u_y_ram.";
+      "soft": return "u_sch.u_buf.g_soft[";
+      "metric": return "u_ilv.g_lane[0].u_lane.g_buf[";
+      "softvalue": return "u_ilv.g_lane[0].u_soft.g_buf[";
+      "hard": return "u_dec.g_lane[0].u_hd.g_buffer[";
+      default: $fatal(1, "no buffer kind %s", kind);
+    endcase
+    return "";
+  endfunction
+
+  // a parity error in every kind of buffer, each job followed by a clean one
+  task automatic ctl_parity_test();
+    string kinds[$] = '{"sample", "estimate", "r", "vbar", "y", "soft", "metric", "softvalue", "hard"};
+    string chosen;
+    string kind;
+    int index;
+    int flip_cycle;
+    int late;
+    int key;
+    int skip;
+    if (job_count != 2 * kinds.size()) $fatal(1, "the parity test needs %0d jobs", 2 * kinds.size());
+    if ($value$plusargs("parity_kinds=%s", chosen)) $display("buffer kinds %s", chosen);
+
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    repeat (10) @(negedge clk);
+    ctl_quiet_checks = 1'b1;
+    ctl_release(16'(job_number[0] - 3), AddrCtrl, 32'd1, AddrCtrl, 32'd1);
+    write_expect(AddrIrqEnable, 32'h08, 4'hf, RespOkay);
+    ctl_index_blocks();
+
+    for (int job = 0; job < job_count; job++) begin
+      kind  = kinds[job/2];
+      index = ctl_header_tag.size();
+      ctl_play_job();
+      if (job % 2 == 0 && (chosen == "" || pfd_ram_flip_pkg::contains(chosen, kind))) begin
+
+        // a PARITY record, and no packet that starts after the error
+        status_expected[PFD_STATUS_BEATS*job] =
+            (status_expected[PFD_STATUS_BEATS*job] & ~32'h0000_0f00) | 32'(PFD_ST_PARITY) << 8;
+        status_mask[PFD_STATUS_BEATS*job+1] = 32'h0000_00ff;
+        status_mask[PFD_STATUS_BEATS*job+2] = 32'd0;
+        status_mask[PFD_STATUS_BEATS*job+3] = 32'd0;
+        for (int user = 0; user < 8; user++) begin
+          key = 8 * job_tag[job] + user;
+          if (packet_start.exists(key)) begin
+            aborted_start[key]  = packet_start[key];
+            aborted_length[key] = packet_length[key];
+            packet_start.delete(key);
+          end
+        end
+        job_packets_expected[job] = 0;
+        job_inject[job] = "abort";
+        // The hard decisions are read only while their packet leaves, so that packet has started
+        // and is completed. Its stored parity bit is flipped there, so that its data stays right.
+        skip = (kind == "hard") ? 8 : 40;
+        ctl_flip_cycle = -1;
+        pfd_ram_flip_pkg::arm(ctl_parity_path(kind), skip, kind == "hard");
+        $display("%0d: job tag %02x: a %s bit of the %s buffer flips at read %0d", cycle,
+                 job_tag[job], kind == "hard" ? "parity" : "data", kind, skip + 1);
+        ctl_send_blocks(job, 1'b1, 1'b1);
+        ctl_wait_record(job);
+        check(pfd_ram_flip_pkg::done, $sformatf(
+              "job tag %02x: the %s buffer was read %0d times or fewer, nothing flipped",
+              job_tag[job],
+              kind,
+              skip
+              ));
+        flip_cycle = ctl_flip_cycle;
+        if (pfd_ram_flip_pkg::done) begin
+          $display("%0d: flipped word %0d in %s at cycle %0d", cycle,
+                   pfd_ram_flip_pkg::flipped_address, pfd_ram_flip_pkg::flipped_path, flip_cycle);
+        end
+        pfd_ram_flip_pkg::disarm();
+        for (int header = index; header < ctl_header_tag.size(); header++) begin
+          if (ctl_header_tag[header] == job_tag[job]) begin
+            late = ctl_header_cycle[header] - flip_cycle;
+            check(flip_cycle >= 0 && late <= CtlDetectSlack, $sformatf(
+                  "PARITY job tag %02x (%s): a packet starts at cycle %0d, %0d cycles after the parity error",
+                  job_tag[job],
+                  kind,
+                  ctl_header_cycle[header],
+                  late
+                  ));
+          end
+        end
+        // bit 0 is set by the record
+        ctl_irq_expect(6'h09, 6'h08, $sformatf("after the parity error in the %s buffer", kind));
+        write_expect(AddrIrqStatus, 32'h09, 4'hf, RespOkay);
+        ctl_irq_expect(6'h00, 6'h08, "after bits 3 and 0 were cleared");
+      end else begin
+        ctl_send_blocks(job, 1'b1, 1'b1);
+        ctl_wait_record(job);
+        check(job_packets_got[job] == job_packets_expected[job], $sformatf(
+              "job tag %02x: %0d of %0d packets", job_tag[job], job_packets_got[job],
+              job_packets_expected[job]));
+      end
+    end
+    repeat (QuietCycles) @(negedge clk);
+    check(records_got == job_count, $sformatf("%0d records for %0d jobs", records_got, job_count));
+    read_expect(AddrStatus, 32'd0, 32'h0001_031f, "STATUS after the last record");
+  endtask
+
+  task automatic ctl_main();
+    string name;
+    ctl_index_blocks();
+    case (ctl_test)
+      "reset": ctl_reset_test();
+      "registers": ctl_register_test();
+      "parity": ctl_parity_test();
+      default: $fatal(1, "no test %s", ctl_test);
+    endcase
+    check(packet_now.size() == 0, $sformatf("%0d words of an unfinished packet", packet_now.size()));
+
+    // streams cut by a reset stay incomplete, and a flipped bit spreads into the taps
+`ifndef TB_TOP_NO_TAPS
+    if (ctl_test != "parity") tap_errors = u_taps.errors;
+`endif
+    name = {ctl_test, " ", case_name};
+    if (errors == 0 && tap_errors == 0 && checks > 0) begin
+      $display("TEST PASSED tb_top %s: %0d checks, %0d records, %0d resets, %0d tap errors", name,
+               checks, records_got, ctl_resets, tap_errors);
+      $finish;
+    end else begin
+      $display("TEST FAILED tb_top %s: %0d errors of %0d checks, %0d tap errors", name, errors,
+               checks, tap_errors);
+      $fatal(1, "tb_top %s failed", name);
+    end
+
+    // the second simulator ends the run only at the end of the time step
+    #10;
+  endtask
+
+  initial void'($value$plusargs("ctl_test=%s", ctl_test));
