@@ -20,7 +20,10 @@ TOP_TESTS := eight-users:top_eight_users_cap1 \
 	status-cycles:top_status_cycles \
 	queue-full-abort:top_queue_full_abort \
 	queue-lap:top_queue_lap \
-	perm-banks:top_perm_banks
+	perm-banks:top_perm_banks \
+	reset-ports:top_reset_ports \
+	registers-irq:top_registers \
+	parity:top_parity
 
 # extra testbench arguments per test; the targets are the requirements' cycle counts
 TOP_ARGS_unqueued-block := +unqueued_block
@@ -35,6 +38,9 @@ TOP_ARGS_status-cycles := +antennas_after_estimates
 TOP_ARGS_queue-full-abort := +registers_with_blocks +hold_inputs +hold_status
 TOP_ARGS_queue-lap := +registers_with_blocks +hold_inputs +hold_status
 TOP_ARGS_perm-banks := +registers_with_blocks +max_cycles=2000000
+TOP_ARGS_reset-ports := +ctl_test=reset
+TOP_ARGS_registers-irq := +ctl_test=registers
+TOP_ARGS_parity := +ctl_test=parity +max_cycles=2000000
 
 TOP_NAMES := $(foreach t,$(TOP_TESTS),$(word 1,$(subst :, ,$(t))))
 TESTS += $(foreach n,$(TOP_NAMES),top-$(n)-sim top-$(n)-verilator)
