@@ -42,6 +42,8 @@ rtl/ic/pfd_ic_comb.v
 rtl/ic/pfd_ic_bias.v
 rtl/ic/pfd_ic.v
 rtl/map/pfd_map_soft_table.v
+rtl/map/pfd_map_exp_table.v
+rtl/map/pfd_map_qam.v
 rtl/map/pfd_map_soft.v
 rtl/map/pfd_map_ctx.v
 rtl/map/pfd_map_llr.v

@@ -77,6 +77,10 @@ localparam integer PFD_LLR_FRAC = 2;
 localparam integer PFD_K2R2 = 46341;
 localparam integer PFD_DEN_W = 18;
 localparam integer PFD_DEN_MIN = 16;
+localparam integer PFD_K16R10 = 103621;
+localparam integer PFD_K10TH = 104858;
+localparam integer PFD_KR10 = 20724;
+localparam integer PFD_BS_W = 19;
 
 // decoder
 localparam integer PFD_STATES_MAX = 16;

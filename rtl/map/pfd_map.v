@@ -22,6 +22,7 @@ module pfd_map (
     dec_ext_data,
     dec_ext_user,
     dec_ext_last,
+    dec_app_data,
     map_sv_valid,
     map_sv_step,
     map_sv_data,
@@ -42,6 +43,7 @@ module pfd_map (
   localparam integer SV_LANE_W = 2 * PFD_SV_W;
   localparam integer SCALE_W = PFD_RECIP_W - 1;
   localparam integer CODE_W = 6;
+  localparam integer APP_LANE_W = 16 * 10;
 
   input wire clk;
   input wire rst_n;
@@ -66,6 +68,7 @@ module pfd_map (
   input wire [LANES*EXT_W-1:0] dec_ext_data;
   input wire [LANES*USER_W-1:0] dec_ext_user;
   input wire [LANES-1:0] dec_ext_last;
+  input wire [LANES*APP_LANE_W-1:0] dec_app_data;
   output wire [LANES-1:0] map_sv_valid;
   output wire [LANES*STEP_W-1:0] map_sv_step;
   output wire [LANES*SV_LANE_W-1:0] map_sv_data;
@@ -74,28 +77,30 @@ module pfd_map (
   output wire [LANES*PFD_VAR_W-1:0] map_var;
   output wire [LANES*PFD_SV_W-1:0] map_sv_peak;
 
-  // 16-QAM metrics are not built yet, every user is mapped as QPSK
-  wire unused_ctx_mode = sch_ctx_mode;
-
-  // per-user metric context
+  // per-user context
   wire [PFD_NU*SCALE_W-1:0] ctx_scale;
   wire [PFD_NU*CODE_W-1:0] ctx_code;
   wire [PFD_NU-1:0] ctx_zero;
+  wire [PFD_NU-1:0] ctx_mode;
+  wire [PFD_NU*PFD_BS_W-1:0] ctx_soft_scale;
 
   pfd_map_ctx u_ctx (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .sch_ctx_valid(sch_ctx_valid),
-      .sch_ctx_user (sch_ctx_user),
-      .sch_ctx_q0   (sch_ctx_q0),
-      .sch_ctx_var  (sch_ctx_var),
-      .sch_ctx_sh   (sch_ctx_sh),
-      .ctx_scale    (ctx_scale),
-      .ctx_code     (ctx_code),
-      .ctx_zero     (ctx_zero)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sch_ctx_valid (sch_ctx_valid),
+      .sch_ctx_user  (sch_ctx_user),
+      .sch_ctx_mode  (sch_ctx_mode),
+      .sch_ctx_q0    (sch_ctx_q0),
+      .sch_ctx_var   (sch_ctx_var),
+      .sch_ctx_sh    (sch_ctx_sh),
+      .ctx_scale     (ctx_scale),
+      .ctx_code      (ctx_code),
+      .ctx_zero      (ctx_zero),
+      .ctx_mode      (ctx_mode),
+      .ctx_soft_scale(ctx_soft_scale)
   );
 
-  // QPSK LLRs, two symbols per beat
+  // LLRs or metric values, two symbols per beat
   pfd_map_llr u_llr (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -120,20 +125,23 @@ module pfd_map (
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       pfd_map_soft u_soft (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .ext_valid(dec_ext_valid[lane]),
-          .ext_step (dec_ext_step[lane*STEP_W+:STEP_W]),
-          .ext_data (dec_ext_data[lane*EXT_W+:EXT_W]),
-          .ext_user (dec_ext_user[lane*USER_W+:USER_W]),
-          .ext_last (dec_ext_last[lane]),
-          .sv_valid (map_sv_valid[lane]),
-          .sv_step  (map_sv_step[lane*STEP_W+:STEP_W]),
-          .sv_data  (map_sv_data[lane*SV_LANE_W+:SV_LANE_W]),
-          .var_valid(map_var_valid[lane]),
-          .var_user (map_var_user[lane*USER_W+:USER_W]),
-          .var_value(map_var[lane*PFD_VAR_W+:PFD_VAR_W]),
-          .sv_peak  (map_sv_peak[lane*PFD_SV_W+:PFD_SV_W])
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .ctx_mode      (ctx_mode),
+          .ctx_soft_scale(ctx_soft_scale),
+          .ext_valid     (dec_ext_valid[lane]),
+          .ext_step      (dec_ext_step[lane*STEP_W+:STEP_W]),
+          .ext_data      (dec_ext_data[lane*EXT_W+:EXT_W]),
+          .ext_app       (dec_app_data[lane*APP_LANE_W+:APP_LANE_W]),
+          .ext_user      (dec_ext_user[lane*USER_W+:USER_W]),
+          .ext_last      (dec_ext_last[lane]),
+          .sv_valid      (map_sv_valid[lane]),
+          .sv_step       (map_sv_step[lane*STEP_W+:STEP_W]),
+          .sv_data       (map_sv_data[lane*SV_LANE_W+:SV_LANE_W]),
+          .var_valid     (map_var_valid[lane]),
+          .var_user      (map_var_user[lane*USER_W+:USER_W]),
+          .var_value     (map_var[lane*PFD_VAR_W+:PFD_VAR_W]),
+          .sv_peak       (map_sv_peak[lane*PFD_SV_W+:PFD_SV_W])
       );
     end
   endgenerate
