@@ -71,6 +71,7 @@ module pfd_top (
   localparam integer STEP_W = 10;
   localparam integer LLR_BUS_W = 32;
   localparam integer LANE_PAIR_W = 16;
+  localparam integer LANE_APP_W = 16 * 10;
 
   input wire clk;
   input wire rst_n;
@@ -236,6 +237,7 @@ module pfd_top (
   wire [LANES*LANE_PAIR_W-1:0] dec_ext_data;
   wire [LANES*USER_W-1:0] dec_ext_user;
   wire [LANES-1:0] dec_ext_last;
+  wire [LANES*LANE_APP_W-1:0] dec_app_data;
   wire [LANES-1:0] dec_done_valid;
   wire [LANES*USER_W-1:0] dec_done_user;
   wire [LANES-1:0] dec_done_crc;
@@ -526,6 +528,7 @@ module pfd_top (
       .dec_ext_data (dec_ext_data),
       .dec_ext_user (dec_ext_user),
       .dec_ext_last (dec_ext_last),
+      .dec_app_data (dec_app_data),
       .map_sv_valid (map_sv_valid),
       .map_sv_step  (map_sv_step),
       .map_sv_data  (map_sv_data),
@@ -615,6 +618,10 @@ module pfd_top (
       .m_axis_bits_tdata   (m_axis_bits_tdata),
       .m_axis_bits_tlast   (m_axis_bits_tlast)
   );
+
+  // pfd_dec does not drive its code symbol a posteriori values yet, and zero values give every
+  // 16-QAM user zero soft symbols
+  assign dec_app_data = {(LANES * LANE_APP_W) {1'b0}};
 
   // estimates, block buffers and sequencing
   pfd_sch u_sch (
