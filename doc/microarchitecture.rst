@@ -426,7 +426,7 @@ pfd_map
 ======================== ===== ============ =================================================
 signal                   dir   width        meaning
 ======================== ===== ============ =================================================
-sch_ctx_valid            in    1            pulse, load a user's metric context
+sch_ctx_valid            in    1            pulse, load a user's context
 sch_ctx_user             in    3            user
 sch_ctx_mode             in    1            its mode
 sch_ctx_q0               in    32           its ``q0``
@@ -455,25 +455,75 @@ map_sv_peak              out   32           soft-value peak per lane
 ======================== ===== ============ =================================================
 
 A context must be loaded at least ``PFD_MAP_CTX_LATENCY`` cycles before the user's first
-``ic_tz_valid``. The unit keeps one context per user: the scale ``C``, the LLR shift
-``e + 16 - sh`` and a flag for ``q0 = 0``. The unit has its own instance of the solver's
-reciprocal (``pfd_slv_recip``). A load takes effect 4 cycles plus the reciprocal's latency after
-``sch_ctx_valid``, so that latency must be at most 12 cycles. Reset leaves every context at zero
-gain, so a user that was never loaded gets zero LLRs. ``sch_ctx_mode`` is accepted and not yet
-used, and every user is mapped as QPSK.
+``ic_tz_valid``. The unit keeps one context per user: its mode, the metric scale (``C`` for QPSK,
+``Cu`` for 16-QAM), the shift code of the metric rounding, a flag for ``q0 = 0`` and the soft-symbol
+scale ``Bs``. Two instances of the solver's reciprocal (``pfd_slv_recip``) serve it, one for the
+denominator ``1 - var q0`` and one for ``q0 >> ds``, both started by every load. The metric context
+takes effect 4 cycles plus the reciprocal's latency after ``sch_ctx_valid``, so that latency must
+be at most 12 cycles, and ``Bs`` follows 2 cycles later. Reset leaves every context at zero gain in
+QPSK mode, so a user that was never loaded gets zero LLRs.
 
-On the decoder side each lane takes ``X[2t]`` from bits 7:0 and ``X[2t + 1]`` from bits 15:8 of
-its 16 bits of ``dec_ext_data``. The variance sum and the peak of a lane cover every beat from the
-one after its previous ``dec_ext_last`` up to its next one. ``map_var``, ``map_var_user`` and
-``map_sv_peak`` hold their values until the lane's next ``map_var_valid``.
+The detector side applies the same product, rounding shift and symmetric saturation in both modes
+and differs only in the scale and shift that the context holds. A 16-QAM shift below the largest
+left shift is taken as the largest, which is exact because every nonzero product then saturates.
+
+On the decoder side the mode comes from the context of ``dec_ext_user``. For a QPSK user each lane
+takes ``X[2t]`` from bits 7:0 and ``X[2t + 1]`` from bits 15:8 of its 16 bits of ``dec_ext_data``
+and ignores ``dec_app_data``. For a 16-QAM user it takes ``P[t](c)`` from bits ``10c`` of its 160
+bits of ``dec_app_data`` and ignores ``dec_ext_data``. At least one of the 16 values of every
+16-QAM beat must be zero, as the decoder's best code symbol is, because this keeps ``S`` within
+8,192 to 131,072 and every shift that depends on ``es`` within its five values. QPSK beats wait in
+a tag line beside the 16-QAM pipeline, so both modes have one latency and a lane may change mode
+between blocks without a gap.
+
+The variance sum and the peak of a lane cover every beat from the one after its previous
+``dec_ext_last`` up to its next one. ``map_var``, ``map_var_user`` and ``map_sv_peak`` hold their
+values until the lane's next ``map_var_valid``. ``Bs`` and the mode are read when a beat enters, so
+a user's context must not be loaded again before its last decoder beat of the iteration.
+
+The 16-QAM pipeline of a lane runs at one code symbol per cycle. Stage 1 is the capture of the
+decoder beat.
+
+===== ===========================================================================================
+stage contents
+===== ===========================================================================================
+2     ``i(c)`` for the 16 values, each a 10 x 19 product with its rounding and limit
+3     ``E[i(c)]`` and its sums over the four code symbols of each grid coordinate, per dimension
+4     ``S``, ``NI``, ``NQ`` and ``NE`` from the eight coordinate sums; ``S`` enters the reciprocal
+5     ``NE S``, ``NI^2`` and ``NQ^2``
+6     ``W``
+7     ``(ys, es)`` out of the reciprocal, ``W`` waits
+8     ``W ys`` (38 x 19), ``Cm`` and ``Cv``
+9     ``W1``, ``NI Cm`` and ``NQ Cm``
+10    ``W1 Cv`` and ``sv``
+11    ``v`` and the larger of ``|re sv|`` and ``|im sv|``
+===== ===========================================================================================
 
 ============================================================ ==========
 path                                                         cycles
 ============================================================ ==========
+``sch_ctx_valid`` to the metric context in use               7
+``sch_ctx_valid`` to ``Bs`` in use                           9
 ``ic_tz_valid`` to ``map_llr_valid``                         3
-``dec_ext_valid`` to ``map_sv_valid``                        2
-``dec_ext_valid`` with ``dec_ext_last`` to ``map_var_valid`` 4
+``dec_ext_valid`` to ``map_sv_valid``                        11
+``dec_ext_valid`` with ``dec_ext_last`` to ``map_var_valid`` 13
 ============================================================ ==========
+
+The unit is built from the modules below.
+
+==================== ===========================================================================
+module               contents
+==================== ===========================================================================
+pfd_map              the context, the detector side and one soft-value lane per decoder lane
+pfd_map_ctx          per-user contexts, the two reciprocals and the scales ``C``, ``Cu`` and ``Bs``
+pfd_map_llr          LLRs or metric values of two detector outputs per cycle
+pfd_map_soft         one lane: capture, tag line, QPSK tables, variance sum and peak
+pfd_map_qam          16-QAM soft symbol, variance term and magnitude of one code symbol per cycle
+pfd_map_soft_table   ``c(X)`` and ``v(X)`` (generated)
+pfd_map_exp_table    ``E[i]`` (generated)
+==================== ===========================================================================
+
+The two tables are written by ``rtl/map/pfd_map_soft_table.py`` and ``rtl/map/pfd_map_exp_table.py``.
 
 pfd_ilv
 ~~~~~~~
