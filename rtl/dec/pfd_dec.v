@@ -17,6 +17,7 @@ module pfd_dec (
     dec_ext_valid,
     dec_ext_step,
     dec_ext_data,
+    dec_app_data,
     dec_ext_user,
     dec_ext_last,
     dec_done_valid,
@@ -43,7 +44,8 @@ module pfd_dec (
   localparam integer MESSAGE_W = 3;
   localparam integer CODE_W = 4;
   localparam integer SYMBOLS = 1 << CODE_W;
-  localparam integer QPSK_CODE_W = 2;
+  localparam integer APP_BUS_W = SYMBOLS * PFD_APP_W;
+  localparam integer WORD_W = PFD_WIN * MESSAGE_W;
   localparam integer USER_W = 3;
   localparam integer TAG_W = 1 + USER_W;
   localparam integer LLR_PAIR_W = 2 * PFD_LLR_W;
@@ -71,6 +73,7 @@ module pfd_dec (
   output wire [LANES-1:0] dec_ext_valid;
   output wire [LANES*STEP_W-1:0] dec_ext_step;
   output wire [LANES*LLR_PAIR_W-1:0] dec_ext_data;
+  output wire [LANES*APP_BUS_W-1:0] dec_app_data;
   output wire [LANES*USER_W-1:0] dec_ext_user;
   output wire [LANES-1:0] dec_ext_last;
   output wire [LANES-1:0] dec_done_valid;
@@ -132,6 +135,7 @@ module pfd_dec (
   wire [           LANES-1:0] send_valid;
   wire [           LANES-1:0] send_buffer;
   wire [    LANES*USER_W-1:0] send_user;
+  wire [           LANES-1:0] send_mode;
   wire [           LANES-1:0] rd_en;
   wire [           LANES-1:0] rd_buffer;
   wire [ LANES*HD_ADDR_W-1:0] rd_addr;
@@ -143,27 +147,28 @@ module pfd_dec (
 
   generate
     for (index = 0; index < LANES; index = index + 1) begin : g_lane
-      wire                              step_valid;
-      wire                              step_ready;
-      wire [                SKID_W-1:0] step_data;
-      wire                              mode;
-      wire                              idle;
-      wire                              alloc_ready;
-      wire                              alloc_buffer;
-      wire                              block_start;
-      wire [                 TAG_W-1:0] ext_tag;
-      wire                              word_valid;
-      wire [              WINDOW_W-1:0] word_index;
-      wire [               PFD_WIN-1:0] word_data;
-      wire [                 TAG_W-1:0] word_tag;
-      wire                              word_last;
-      wire [            CANDIDATES-1:0] branch_valid;
-      wire [    CANDIDATES*STATE_W-1:0] branch_next;
-      wire [CANDIDATES*QPSK_CODE_W-1:0] branch_code;
-      wire [            CANDIDATES-1:0] branch_message;
-      wire [            CANDIDATES-1:0] pred_valid;
-      wire [    CANDIDATES*STATE_W-1:0] pred_source;
-      wire [    CANDIDATES*SYMBOLS-1:0] pred_codes;
+      wire                            step_valid;
+      wire                            step_ready;
+      wire [              SKID_W-1:0] step_data;
+      wire                            mode;
+      wire                            idle;
+      wire                            alloc_ready;
+      wire                            alloc_buffer;
+      wire                            block_start;
+      wire [               TAG_W-1:0] ext_tag;
+      wire                            word_valid;
+      wire [            WINDOW_W-1:0] word_index;
+      wire [              WORD_W-1:0] word_data;
+      wire [               TAG_W-1:0] word_tag;
+      wire                            word_last;
+      wire                            word_mode;
+      wire [          CANDIDATES-1:0] branch_valid;
+      wire [  CANDIDATES*STATE_W-1:0] branch_next;
+      wire [   CANDIDATES*CODE_W-1:0] branch_code;
+      wire [CANDIDATES*MESSAGE_W-1:0] branch_message;
+      wire [          CANDIDATES-1:0] pred_valid;
+      wire [  CANDIDATES*STATE_W-1:0] pred_source;
+      wire [  CANDIDATES*SYMBOLS-1:0] pred_codes;
 
       // input register
       pfd_skid #(
@@ -187,17 +192,12 @@ module pfd_dec (
 
       // table of the lane's mode
       assign branch_valid = table_branch_valid[mode*CANDIDATES+:CANDIDATES];
-      assign branch_next  = table_branch_next[mode*CANDIDATES*STATE_W+:CANDIDATES*STATE_W];
-      assign pred_valid   = table_pred_valid[mode*CANDIDATES+:CANDIDATES];
-      assign pred_source  = table_pred_source[mode*CANDIDATES*STATE_W+:CANDIDATES*STATE_W];
-      assign pred_codes   = table_pred_codes[mode*CANDIDATES*SYMBOLS+:CANDIDATES*SYMBOLS];
-
-      genvar branch;
-      for (branch = 0; branch < CANDIDATES; branch = branch + 1) begin : g_branch
-        assign branch_code[branch*QPSK_CODE_W+:QPSK_CODE_W] =
-            table_branch_code[(mode*CANDIDATES+branch)*CODE_W+:QPSK_CODE_W];
-        assign branch_message[branch] = table_branch_message[(mode*CANDIDATES+branch)*MESSAGE_W];
-      end
+      assign branch_next = table_branch_next[mode*CANDIDATES*STATE_W+:CANDIDATES*STATE_W];
+      assign pred_valid = table_pred_valid[mode*CANDIDATES+:CANDIDATES];
+      assign pred_source = table_pred_source[mode*CANDIDATES*STATE_W+:CANDIDATES*STATE_W];
+      assign pred_codes = table_pred_codes[mode*CANDIDATES*SYMBOLS+:CANDIDATES*SYMBOLS];
+      assign branch_code = table_branch_code[mode*CANDIDATES*CODE_W+:CANDIDATES*CODE_W];
+      assign branch_message = table_branch_message[mode*CANDIDATES*MESSAGE_W+:CANDIDATES*MESSAGE_W];
 
       pfd_dec_lane #(
           .TAG_W(TAG_W)
@@ -228,11 +228,13 @@ module pfd_dec (
           .ext_data      (dec_ext_data[index*LLR_PAIR_W+:LLR_PAIR_W]),
           .ext_tag       (ext_tag),
           .ext_last      (dec_ext_last[index]),
+          .ext_app       (dec_app_data[index*APP_BUS_W+:APP_BUS_W]),
           .word_valid    (word_valid),
           .word_index    (word_index),
           .word_data     (word_data),
           .word_tag      (word_tag),
           .word_last     (word_last),
+          .word_mode     (word_mode),
           .perr          (lane_perr[index])
       );
 
@@ -251,6 +253,7 @@ module pfd_dec (
           .word_buffer (word_tag[TAG_W-1]),
           .word_user   (word_tag[USER_W-1:0]),
           .word_last   (word_last),
+          .word_mode   (word_mode),
           .done_valid  (dec_done_valid[index]),
           .done_user   (dec_done_user[index*USER_W+:USER_W]),
           .done_pass   (dec_done_crc[index]),
@@ -259,6 +262,7 @@ module pfd_dec (
           .send_valid  (send_valid[index]),
           .send_buffer (send_buffer[index]),
           .send_user   (send_user[index*USER_W+:USER_W]),
+          .send_mode   (send_mode[index]),
           .rd_en       (rd_en[index]),
           .rd_buffer   (rd_buffer[index]),
           .rd_addr     (rd_addr[index*HD_ADDR_W+:HD_ADDR_W]),
@@ -279,6 +283,7 @@ module pfd_dec (
       .send_valid        (send_valid),
       .send_buffer       (send_buffer),
       .send_user         (send_user),
+      .send_mode         (send_mode),
       .send_header       (sch_rel_header),
       .rd_en             (rd_en),
       .rd_buffer         (rd_buffer),
@@ -306,6 +311,6 @@ module pfd_dec (
 
   assign dec_perr = perr_q;
 
-  wire unused_tables = ^{table_fail, table_branch_message, table_branch_code};
+  wire unused_tables = ^table_fail;
 
 endmodule

@@ -4,6 +4,7 @@ module pfd_dec_bits (
     send_valid,
     send_buffer,
     send_user,
+    send_mode,
     send_header,
     rd_en,
     rd_buffer,
@@ -24,16 +25,21 @@ module pfd_dec_bits (
   localparam integer USER_W = 3;
   localparam integer WORD_W = PFD_BITS_W;
   localparam integer ADDR_W = 7;
-  localparam integer PAYLOAD_WORDS = (PFD_QPSK_PAYLOAD_BITS + WORD_W - 1) / WORD_W;
-  localparam integer LAST_WORD_BITS = PFD_QPSK_PAYLOAD_BITS - (PAYLOAD_WORDS - 1) * WORD_W;
-  localparam integer COUNT_W = $clog2(PAYLOAD_WORDS);
-  localparam integer COUNT_LAST_VALUE = PAYLOAD_WORDS - 1;
-  localparam [COUNT_W-1:0] COUNT_LAST = COUNT_LAST_VALUE[COUNT_W-1:0];
-  localparam [WORD_W-1:0] LAST_WORD_MASK = {WORD_W{1'b1}} >> (WORD_W - LAST_WORD_BITS);
+  localparam integer QPSK_WORDS = (PFD_QPSK_PAYLOAD_BITS + WORD_W - 1) / WORD_W;
+  localparam integer QAM_WORDS = (PFD_QAM_PAYLOAD_BITS + WORD_W - 1) / WORD_W;
+  localparam integer QPSK_LAST_BITS = PFD_QPSK_PAYLOAD_BITS - (QPSK_WORDS - 1) * WORD_W;
+  localparam integer QAM_LAST_BITS = PFD_QAM_PAYLOAD_BITS - (QAM_WORDS - 1) * WORD_W;
+  localparam integer COUNT_W = ADDR_W;
+  localparam integer QPSK_COUNT_LAST_VALUE = QPSK_WORDS - 1;
+  localparam integer QAM_COUNT_LAST_VALUE = QAM_WORDS - 1;
+  localparam [COUNT_W-1:0] QPSK_COUNT_LAST = QPSK_COUNT_LAST_VALUE[COUNT_W-1:0];
+  localparam [COUNT_W-1:0] QAM_COUNT_LAST = QAM_COUNT_LAST_VALUE[COUNT_W-1:0];
+  localparam [WORD_W-1:0] QPSK_LAST_MASK = {WORD_W{1'b1}} >> (WORD_W - QPSK_LAST_BITS);
+  localparam [WORD_W-1:0] QAM_LAST_MASK = {WORD_W{1'b1}} >> (WORD_W - QAM_LAST_BITS);
   // release queue: each lane holds at most two packets
   localparam integer QUEUE_DEPTH = 4;
   localparam integer QUEUE_W = 2;
-  localparam integer ENTRY_W = 2 + WORD_W;
+  localparam integer ENTRY_W = 3 + WORD_W;
   localparam integer FIFO_DEPTH = 4;
   localparam integer FIFO_COUNT_W = $clog2(FIFO_DEPTH) + 1;
   localparam [FIFO_COUNT_W-1:0] FIFO_FULL = FIFO_DEPTH[FIFO_COUNT_W-1:0];
@@ -43,6 +49,7 @@ module pfd_dec_bits (
   input wire [LANES-1:0] send_valid;
   input wire [LANES-1:0] send_buffer;
   input wire [LANES*USER_W-1:0] send_user;
+  input wire [LANES-1:0] send_mode;
   input wire [LANES*WORD_W-1:0] send_header;
   output wire [LANES-1:0] rd_en;
   output wire [LANES-1:0] rd_buffer;
@@ -57,8 +64,8 @@ module pfd_dec_bits (
   output wire idle;
 
   // release order, lower user first when both lanes release in one cycle
-  wire [ENTRY_W-1:0] entry0 = {1'b0, send_buffer[0], send_header[0+:WORD_W]};
-  wire [ENTRY_W-1:0] entry1 = {1'b1, send_buffer[1], send_header[WORD_W+:WORD_W]};
+  wire [ENTRY_W-1:0] entry0 = {1'b0, send_buffer[0], send_mode[0], send_header[0+:WORD_W]};
+  wire [ENTRY_W-1:0] entry1 = {1'b1, send_buffer[1], send_mode[1], send_header[WORD_W+:WORD_W]};
   wire lane1_first = send_user[USER_W+:USER_W] < send_user[0+:USER_W];
   wire both = send_valid[0] && send_valid[1];
   wire [ENTRY_W-1:0] push_first = (both && lane1_first) || !send_valid[0] ? entry1 : entry0;
@@ -100,26 +107,27 @@ module pfd_dec_bits (
   localparam [PHASE_W-1:0] PH_HEADER = 2'd1;
   localparam [PHASE_W-1:0] PH_PAYLOAD = 2'd2;
 
-  reg  [     PHASE_W-1:0] phase_q;
-  reg                     lane_q;
-  reg                     buffer_q;
-  reg  [      WORD_W-1:0] header_q;
-  reg  [     COUNT_W-1:0] count_q;
-  reg                     pending_q;
-  reg                     pending_header_q;
-  reg                     pending_last_q;
-  reg                     pending_lane_q;
+  reg [PHASE_W-1:0] phase_q;
+  reg lane_q;
+  reg buffer_q;
+  reg mode_q;
+  reg [WORD_W-1:0] header_q;
+  reg [COUNT_W-1:0] count_q;
+  reg pending_q;
+  reg pending_header_q;
+  reg pending_last_q;
+  reg pending_lane_q;
 
-  wire                    fifo_in_ready;
-  wire                    fifo_out_valid;
-  wire [        WORD_W:0] fifo_out_data;
+  wire fifo_in_ready;
+  wire fifo_out_valid;
+  wire [WORD_W:0] fifo_out_data;
   wire [FIFO_COUNT_W-1:0] fifo_count;
 
   // a word is requested only while the FIFO has room for it besides the word in flight
-  wire                    room = fifo_count + {{(FIFO_COUNT_W - 1) {1'b0}}, pending_q} < FIFO_FULL;
-  wire                    issue_header = phase_q == PH_HEADER && room;
-  wire                    issue_word = phase_q == PH_PAYLOAD && room;
-  wire                    issue_last = issue_word && count_q == COUNT_LAST;
+  wire room = fifo_count + {{(FIFO_COUNT_W - 1) {1'b0}}, pending_q} < FIFO_FULL;
+  wire issue_header = phase_q == PH_HEADER && room;
+  wire issue_word = phase_q == PH_PAYLOAD && room;
+  wire issue_last = issue_word && count_q == (mode_q ? QAM_COUNT_LAST : QPSK_COUNT_LAST);
 
   assign pop = phase_q == PH_IDLE && !queue_empty;
 
@@ -128,6 +136,7 @@ module pfd_dec_bits (
       phase_q          <= PH_IDLE;
       lane_q           <= 1'b0;
       buffer_q         <= 1'b0;
+      mode_q           <= 1'b0;
       header_q         <= {WORD_W{1'b0}};
       count_q          <= {COUNT_W{1'b0}};
       pending_q        <= 1'b0;
@@ -145,6 +154,7 @@ module pfd_dec_bits (
             phase_q  <= PH_HEADER;
             lane_q   <= queue_front[ENTRY_W-1];
             buffer_q <= queue_front[ENTRY_W-2];
+            mode_q   <= queue_front[ENTRY_W-3];
             header_q <= queue_front[WORD_W-1:0];
           end
         end
@@ -167,7 +177,7 @@ module pfd_dec_bits (
   end
 
   wire [WORD_W-1:0] payload = rd_data[pending_lane_q*WORD_W+:WORD_W] &
-      (pending_last_q ? LAST_WORD_MASK : {WORD_W{1'b1}});
+      (pending_last_q ? (mode_q ? QAM_LAST_MASK : QPSK_LAST_MASK) : {WORD_W{1'b1}});
   wire [WORD_W-1:0] fifo_word = pending_header_q ? header_q : payload;
 
   pfd_fifo #(
@@ -190,7 +200,7 @@ module pfd_dec_bits (
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       assign rd_en[lane] = issue_word && lane_q == lane;
       assign rd_buffer[lane] = buffer_q;
-      assign rd_addr[lane*ADDR_W+:ADDR_W] = {{(ADDR_W - COUNT_W) {1'b0}}, count_q};
+      assign rd_addr[lane*ADDR_W+:ADDR_W] = count_q;
       assign sent_valid[lane] = issue_last && lane_q == lane;
       assign sent_buffer[lane] = buffer_q;
     end

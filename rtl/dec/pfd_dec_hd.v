@@ -10,6 +10,7 @@ module pfd_dec_hd (
     word_buffer,
     word_user,
     word_last,
+    word_mode,
     done_valid,
     done_user,
     done_pass,
@@ -18,6 +19,7 @@ module pfd_dec_hd (
     send_valid,
     send_buffer,
     send_user,
+    send_mode,
     rd_en,
     rd_buffer,
     rd_addr,
@@ -30,6 +32,8 @@ module pfd_dec_hd (
   `include "pfd_defs.vh"
 
   localparam integer WORD_W = PFD_WIN;
+  localparam integer PARTS = PFD_QAM_MESSAGE_W;
+  localparam integer LANE_WORD_W = PARTS * WORD_W;
   localparam integer WINDOW_W = PFD_LOG2N - $clog2(PFD_WIN);
   // 1,024 steps of up to 3 message bits
   localparam integer DEPTH = PFD_QPSK_STEPS * 3 / WORD_W;
@@ -49,10 +53,11 @@ module pfd_dec_hd (
   input wire block_start;
   input wire word_valid;
   input wire [WINDOW_W-1:0] word_index;
-  input wire [WORD_W-1:0] word_data;
+  input wire [LANE_WORD_W-1:0] word_data;
   input wire word_buffer;
   input wire [USER_W-1:0] word_user;
   input wire word_last;
+  input wire word_mode;
   output wire done_valid;
   output wire [USER_W-1:0] done_user;
   output wire done_pass;
@@ -61,6 +66,7 @@ module pfd_dec_hd (
   output wire send_valid;
   output wire send_buffer;
   output wire [USER_W-1:0] send_user;
+  output wire send_mode;
   input wire rd_en;
   input wire rd_buffer;
   input wire [ADDR_W-1:0] rd_addr;
@@ -72,6 +78,7 @@ module pfd_dec_hd (
   // buffer states and the order in which decoded blocks wait for their decision
   reg     [STATE_W-1:0] state_q                           [0:BUFFERS-1];
   reg     [ USER_W-1:0] user_q                            [0:BUFFERS-1];
+  reg     [BUFFERS-1:0] mode_q;
   reg     [        1:0] waiting_q;
   reg                   waiting_first_q;
   reg                   waiting_second_q;
@@ -97,6 +104,7 @@ module pfd_dec_hd (
       waiting_second_q <= 1'b0;
       last_buffer_q    <= 1'b0;
       last_user_q      <= {USER_W{1'b0}};
+      mode_q           <= {BUFFERS{1'b0}};
     end else begin
       if (block_start) begin
         state_q[alloc_buffer] <= ST_WRITING;
@@ -106,6 +114,7 @@ module pfd_dec_hd (
         last_buffer_q <= word_buffer;
         last_user_q <= word_user;
         user_q[word_buffer] <= word_user;
+        mode_q[word_buffer] <= word_mode;
       end
 
       if (crc_done) begin
@@ -145,10 +154,44 @@ module pfd_dec_hd (
       .word_valid(word_valid),
       .word_first(word_index == {WINDOW_W{1'b0}}),
       .word_last (word_last),
+      .word_mode (word_mode),
       .word_data (word_data),
       .done_valid(crc_done),
       .done_pass (crc_pass)
   );
+
+  // a 16-QAM window word fills three buffer words, written in consecutive cycles
+  reg  [         1:0] spill_count_q;
+  reg  [2*WORD_W-1:0] spill_data_q;
+  reg  [  ADDR_W-1:0] spill_addr_q;
+  reg                 spill_buffer_q;
+  wire [  ADDR_W-1:0] word_addr = {{(ADDR_W - WINDOW_W) {1'b0}}, word_index};
+  wire [  ADDR_W-1:0] first_addr = word_mode ? (word_addr << 1) + word_addr : word_addr;
+  wire                write_valid = word_valid || spill_count_q != 2'd0;
+  wire [  ADDR_W-1:0] write_addr = word_valid ? first_addr : spill_addr_q;
+  wire [  WORD_W-1:0] write_data = word_valid ? word_data[WORD_W-1:0] : spill_data_q[WORD_W-1:0];
+  wire                write_buffer = word_valid ? word_buffer : spill_buffer_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spill_count_q <= 2'd0;
+    end else if (word_valid) begin
+      spill_count_q <= word_mode ? 2'd2 : 2'd0;
+    end else if (spill_count_q != 2'd0) begin
+      spill_count_q <= spill_count_q - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (word_valid) begin
+      spill_data_q   <= word_data[LANE_WORD_W-1:WORD_W];
+      spill_addr_q   <= first_addr + 1'b1;
+      spill_buffer_q <= word_buffer;
+    end else if (spill_count_q != 2'd0) begin
+      spill_data_q <= spill_data_q >> WORD_W;
+      spill_addr_q <= spill_addr_q + 1'b1;
+    end
+  end
 
   // buffers
   wire [BUFFERS*WORD_W-1:0] buffer_rdata;
@@ -158,7 +201,7 @@ module pfd_dec_hd (
   genvar index;
   generate
     for (index = 0; index < BUFFERS; index = index + 1) begin : g_buffer
-      wire write = word_valid && (word_buffer == index);
+      wire write = write_valid && (write_buffer == index);
       wire read = rd_en && (rd_buffer == index);
 
       pfd_ram_sp #(
@@ -169,8 +212,8 @@ module pfd_dec_hd (
           .rst_n(rst_n),
           .en   (write || read),
           .we   (write),
-          .addr (write ? {{(ADDR_W - WINDOW_W) {1'b0}}, word_index} : rd_addr),
-          .wdata(word_data),
+          .addr (write ? write_addr : rd_addr),
+          .wdata(write_data),
           .rdata(buffer_rdata[index*WORD_W+:WORD_W]),
           .perr (buffer_perr[index])
       );
@@ -193,6 +236,7 @@ module pfd_dec_hd (
   assign send_valid   = rel_valid && rel_send;
   assign send_buffer  = decision_buffer;
   assign send_user    = user_q[decision_buffer];
+  assign send_mode    = mode_q[decision_buffer];
   assign rd_data      = buffer_rdata[rd_buffer_q*WORD_W+:WORD_W];
   assign perr         = |buffer_perr;
 

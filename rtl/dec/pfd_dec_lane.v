@@ -25,11 +25,13 @@ module pfd_dec_lane (
     ext_data,
     ext_tag,
     ext_last,
+    ext_app,
     word_valid,
     word_index,
     word_data,
     word_tag,
     word_last,
+    word_mode,
     perr
 );
 
@@ -42,11 +44,13 @@ module pfd_dec_lane (
   localparam integer STATE_W = 4;
   localparam integer CODE_W = 4;
   localparam integer SYMBOLS = 1 << CODE_W;
-  localparam integer QPSK_CODE_W = 2;
+  localparam integer MESSAGE_W = 3;
+  localparam integer APP_W = PFD_APP_W;
+  localparam integer WORD_W = PFD_WIN * MESSAGE_W;
   localparam integer PM_W = PFD_PM_W;
   localparam integer PM_BUS_W = STATES * PM_W;
   localparam integer LLR_PAIR_W = 2 * PFD_LLR_W;
-  localparam integer METRIC_W = PFD_LLR_W + 1;
+  localparam integer METRIC_W = PFD_LLR_W + 3;
   localparam integer STEP_W = PFD_LOG2N;
   localparam integer PHASE_W = $clog2(PFD_WIN);
   localparam integer WINDOW_W = STEP_W - PHASE_W;
@@ -80,8 +84,8 @@ module pfd_dec_lane (
   input wire [1:0] table_ready;
   input wire [CANDIDATES-1:0] branch_valid;
   input wire [CANDIDATES*STATE_W-1:0] branch_next;
-  input wire [CANDIDATES*QPSK_CODE_W-1:0] branch_code;
-  input wire [CANDIDATES-1:0] branch_message;
+  input wire [CANDIDATES*CODE_W-1:0] branch_code;
+  input wire [CANDIDATES*MESSAGE_W-1:0] branch_message;
   input wire [CANDIDATES-1:0] pred_valid;
   input wire [CANDIDATES*STATE_W-1:0] pred_source;
   input wire [CANDIDATES*SYMBOLS-1:0] pred_codes;
@@ -90,11 +94,13 @@ module pfd_dec_lane (
   output wire [LLR_PAIR_W-1:0] ext_data;
   output wire [TAG_W-1:0] ext_tag;
   output wire ext_last;
+  output wire [SYMBOLS*APP_W-1:0] ext_app;
   output wire word_valid;
   output wire [WINDOW_W-1:0] word_index;
-  output wire [PFD_WIN-1:0] word_data;
+  output wire [WORD_W-1:0] word_data;
   output wire [TAG_W-1:0] word_tag;
   output wire word_last;
+  output wire word_mode;
   output wire perr;
 
   // initial path metrics: state 0 at 0, the others at -PFD_PM_INIT
@@ -275,7 +281,7 @@ module pfd_dec_lane (
           end
           AGE_FORWARD: begin
             enable  = tick && forward_valid_q;
-            address = phase;
+            address = phase + 1'b1;
           end
           default: begin
             enable  = tick && output_valid_q;
@@ -304,7 +310,10 @@ module pfd_dec_lane (
   wire [BANK_W-1:0] forward_bank = period_s1 - AGE_FORWARD;
   wire [BANK_W-1:0] output_bank = period_s1 - AGE_OUTPUT;
   wire [LLR_PAIR_W-1:0] train_llr = bank_rdata[train_bank*LLR_PAIR_W+:LLR_PAIR_W];
-  wire [LLR_PAIR_W-1:0] forward_llr = bank_rdata[forward_bank*LLR_PAIR_W+:LLR_PAIR_W];
+  // the forward recursion reads one step ahead for its two-stage metrics, and the first step of
+  // its next window is the last read of the training recursion in this period
+  wire [LLR_PAIR_W-1:0] forward_llr = (phase_s1 == PHASE_LAST) ? train_llr :
+      bank_rdata[forward_bank*LLR_PAIR_W+:LLR_PAIR_W];
   wire [LLR_PAIR_W-1:0] output_llr = bank_rdata[output_bank*LLR_PAIR_W+:LLR_PAIR_W];
 
   // branch metrics
@@ -317,6 +326,7 @@ module pfd_dec_lane (
   ) u_forward_bm (
       .clk             (clk),
       .enable          (tick),
+      .mode            (lane_mode_q),
       .llr             (forward_llr),
       .candidate_codes (pred_codes),
       .candidate_metric(forward_metric)
@@ -327,6 +337,7 @@ module pfd_dec_lane (
   ) u_train_bm (
       .clk             (clk),
       .enable          (tick),
+      .mode            (lane_mode_q),
       .llr             (train_llr),
       .candidate_codes (branch_code),
       .candidate_metric(train_metric)
@@ -337,6 +348,7 @@ module pfd_dec_lane (
   ) u_output_bm (
       .clk             (clk),
       .enable          (tick),
+      .mode            (lane_mode_q),
       .llr             (output_llr),
       .candidate_codes (branch_code),
       .candidate_metric(output_metric)
@@ -454,9 +466,9 @@ module pfd_dec_lane (
     end
   end
 
-  wire              step_valid;
-  wire [INFO_W-1:0] step_info;
-  wire              step_hard;
+  wire                 step_valid;
+  wire [   INFO_W-1:0] step_info;
+  wire [MESSAGE_W-1:0] step_hard;
 
   pfd_dec_out #(
       .INFO_W(INFO_W)
@@ -464,6 +476,7 @@ module pfd_dec_lane (
       .clk           (clk),
       .rst_n         (rst_n),
       .in_valid      (fire_q),
+      .in_mode       (lane_mode_q),
       .in_alpha      (alpha_stored),
       .in_sums       (sums_q),
       .in_llr        (llr_q),
@@ -475,6 +488,7 @@ module pfd_dec_lane (
       .out_valid     (step_valid),
       .out_extrinsic (ext_data),
       .out_hard      (step_hard),
+      .out_app       (ext_app),
       .out_info      (step_info)
   );
 
@@ -482,23 +496,42 @@ module pfd_dec_lane (
   wire step_window_end = step_info[INFO_W-2];
   wire step_block_end = step_info[INFO_W-1];
 
-  // hard decisions of a window into one word, bit i for step 32 w + i
-  reg [PFD_WIN-1:0] word_q;
-  reg [PFD_WIN-1:0] word_data_q;
+  // hard decisions of a window into one word: bit i for step 32 w + i (QPSK), or bit 3 i + k for
+  // message bit k of step 32 w + i (16-QAM)
+  reg [WORD_W-1:0] word_q;
+  reg [WORD_W-1:0] word_data_q;
   reg [WINDOW_W-1:0] word_index_q;
   reg [TAG_W-1:0] word_tag_q;
   reg word_last_q;
+  reg word_mode_q;
   reg word_valid_q;
-  wire [PFD_WIN-1:0] word_next = word_q | ({{(PFD_WIN - 1) {1'b0}}, step_hard} << step[PHASE_W-1:0]);
+  wire [PHASE_W-1:0] step_phase = step[PHASE_W-1:0];
+  wire [PFD_WIN-1:0] qpsk_bits;
+  wire [WORD_W-1:0] qam_bits;
+
+  genvar position;
+  genvar message_bit;
+  generate
+    for (position = 0; position < PFD_WIN; position = position + 1) begin : g_position
+      assign qpsk_bits[position] = step_hard[0] && step_phase == position;
+      for (message_bit = 0; message_bit < MESSAGE_W; message_bit = message_bit + 1) begin : g_bit
+        assign qam_bits[position*MESSAGE_W+message_bit] =
+            step_hard[message_bit] && step_phase == position;
+      end
+    end
+  endgenerate
+
+  wire [WORD_W-1:0] word_next = word_q |
+      (lane_mode_q ? qam_bits : {{(WORD_W - PFD_WIN) {1'b0}}, qpsk_bits});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      word_q       <= {PFD_WIN{1'b0}};
+      word_q       <= {WORD_W{1'b0}};
       word_valid_q <= 1'b0;
     end else begin
       word_valid_q <= step_valid && step_window_end;
       if (step_valid) begin
-        word_q <= step_window_end ? {PFD_WIN{1'b0}} : word_next;
+        word_q <= step_window_end ? {WORD_W{1'b0}} : word_next;
       end
     end
   end
@@ -509,6 +542,7 @@ module pfd_dec_lane (
       word_index_q <= step[STEP_W-1:PHASE_W];
       word_tag_q   <= step_info[STEP_W+:TAG_W];
       word_last_q  <= step_block_end;
+      word_mode_q  <= lane_mode_q;
     end
   end
 
@@ -536,6 +570,7 @@ module pfd_dec_lane (
   assign word_data   = word_data_q;
   assign word_tag    = word_tag_q;
   assign word_last   = word_last_q;
+  assign word_mode   = word_mode_q;
   assign perr        = perr_q;
 
   wire unused_first_last = in_first ^ in_last;

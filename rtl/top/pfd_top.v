@@ -71,6 +71,7 @@ module pfd_top (
   localparam integer STEP_W = 10;
   localparam integer LLR_BUS_W = 32;
   localparam integer LANE_PAIR_W = 16;
+  localparam integer APP_BUS_W = (1 << CODE_W) * PFD_APP_W;
 
   input wire clk;
   input wire rst_n;
@@ -234,6 +235,7 @@ module pfd_top (
   wire [LANES-1:0] dec_ext_valid;
   wire [LANES*STEP_W-1:0] dec_ext_step;
   wire [LANES*LANE_PAIR_W-1:0] dec_ext_data;
+  wire [LANES*APP_BUS_W-1:0] dec_app_data;
   wire [LANES*USER_W-1:0] dec_ext_user;
   wire [LANES-1:0] dec_ext_last;
   wire [LANES-1:0] dec_done_valid;
@@ -594,6 +596,7 @@ module pfd_top (
       .dec_ext_valid       (dec_ext_valid),
       .dec_ext_step        (dec_ext_step),
       .dec_ext_data        (dec_ext_data),
+      .dec_app_data        (dec_app_data),
       .dec_ext_user        (dec_ext_user),
       .dec_ext_last        (dec_ext_last),
       .dec_done_valid      (dec_done_valid),
@@ -736,5 +739,8 @@ module pfd_top (
       .dec_bits_idle        (dec_bits_idle),
       .dec_perr             (dec_perr)
   );
+
+  // the 16-QAM soft-symbol path of pfd_map does not take the code symbol values yet
+  wire unused_app_data = ^dec_app_data;
 
 endmodule
