@@ -594,15 +594,15 @@ module tb_dec;
     wait_quiet();
     sync_decisions = 1'b0;
 
-    // parallel transitions: the 16-QAM table from reset in mode 1, then a random table in mode 0
+    // parallel transitions with QPSK metrics: the 16-QAM reset table written into table 0, then a
+    // random table (mode 1 decodes with 16-QAM metrics, which tb_dec_qam checks)
     $display("parallel transitions, %0d and %0d cases", names_qam4.size(), names_parallel8.size());
     check_table(1'b1, case_trellis[find_case(names_qam4[0])]);
+    write_table(1'b0, case_trellis[find_case(names_qam4[0])]);
+    check_table(1'b0, case_trellis[find_case(names_qam4[0])]);
     fork
-      play_list(0, names_qam4, 0, 1'b1);
-      begin
-        play(1, case_57, 0, -1, 1'b1);
-        play(1, find_case(names_qam4[1]), 4, -1, 1'b0, 1'b1);
-      end
+      play_list(0, names_qam4, 0);
+      play(1, find_case(names_qam4[1]), 4);
     join
     wait_quiet();
     write_table(1'b0, case_trellis[find_case(names_parallel8[0])]);
@@ -672,7 +672,7 @@ module tb_dec;
     end
 
     check(
-        blocks_checked >= 4 * names_57.size() + 2 * names_23_35.size() + 2 + names_qam4.size() + 2 +
+        blocks_checked >= 4 * names_57.size() + 2 * names_23_35.size() + 2 + names_qam4.size() + 1 +
               2 * names_parallel8.size(),
         $sformatf("only %0d blocks checked", blocks_checked));
     check(packets_checked > 0, "no packet checked");
