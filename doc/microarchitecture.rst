@@ -535,33 +535,55 @@ pairs on the wrapped 16-bit difference (a tie goes to the lower candidate) and s
 no normalization. A backward recursion takes the eight branches of a state as its candidates. The
 forward recursion takes up to eight predecessor slots per state, which the table builds after reset
 and after every write (130 cycles, during which the lanes take no step): the first branch from a
-source state to a next state opens a slot, and parallel branches add their code symbols to it. The
-branch-metric stage gives a slot the largest metric of its code symbols, one cycle ahead of the
-loop. A table is therefore decoded exactly when no state has more than eight predecessor states, and
-every state with a valid branch must also have an entering one. The branch metric of this version is
-the QPSK metric on code bits 0 and 1, for either table, and bit 0 of the message symbol is the
-message bit.
+source state to a next state opens a slot, and parallel branches add their code symbols to it. A
+table is therefore decoded exactly when no state has more than eight predecessor states, and every
+state with a valid branch must also have an entering one.
+
+Branch metrics are 11 bits wide. Each recursion forms the 16 symbol metrics of its step in one
+stage after the window bank, from the step's two input values: the QPSK metric on code bits 0 and 1
+(code bits 3 and 2 are ignored) in a QPSK block, and ``gamma(c)`` from ``MI`` and ``MQ`` in a
+16-QAM block. The backward recursions pick the registered metric of a branch's code symbol. The
+forward recursion needs the largest metric of every slot, so it reads its window one step ahead
+and spends two stages on it. The first stage registers the 16 metrics and all 120 pairwise
+comparisons, each formed straight from the two input values. The second selects the largest of
+every slot's code symbols one-hot from the comparison bits and registers it, so no maximum and no
+multiplexer by code symbol sits in the loop. The step read ahead at the end of a window is the
+first step of the next forward window, which the training recursion reads in the same cycle, and
+the forward recursion takes it from there.
+
+The output stage forms ``m(b)`` for all 128 branches and takes class maxima in trees of 128 inputs
+with registers after levels 2 and 5. Six trees serve code bits 0 and 1 and message bit 0 of a QPSK
+block, and message bits 1, 2 and 0 of a 16-QAM block. Sixteen more take the largest ``m(b)`` of
+each code symbol in a 16-QAM block. Their results are registered, and the next stage forms the
+best metric over all branches from the two classes of message bit 0, subtracts each code symbol's
+maximum and clamps to 1023. ``dec_app_data`` is zero in QPSK blocks and ``dec_ext_data`` is zero in
+16-QAM blocks.
 
 =========================================================== ========
 figure                                                      cycles
 =========================================================== ========
 steps of one block, blocks back to back                     1,024
 last step accepted to the last extrinsic beat, no stall     104
-last extrinsic beat to ``dec_done_valid``                   6
+last extrinsic beat to ``dec_done_valid``, QPSK             6
+last extrinsic beat to ``dec_done_valid``, 16-QAM           14
 predecessor build after reset or a table write              130
 =========================================================== ========
 
 A lane decodes with the table of its mode. A block of the other mode waits until the lane has
 finished every block in flight, and the lane then changes tables. Table 1 resets to the four-state
 code for 16-QAM with parity-check polynomials 5 and 2 (octal) and two uncoded bits, whose table the
-fixed-point specification gives.
+fixed-point specification gives. In a QPSK block bit 0 of a branch's message symbol is the message
+bit, and in a 16-QAM block all three bits are.
 
-Word ``w`` of a hard-decision buffer holds steps ``32w`` to ``32w + 31``, step ``32w + i`` in bit
-``i``. The CRC check reads each word as it is written, one byte per cycle, and ``dec_done_crc``
-reports the register check alone (the rule for a user with zero gain is applied by ``pfd_sch``). A
-packet is the header word followed by words 0 to 31, with word 31 cut to its 14 payload bits.
-Packets leave in the order of their release decisions, and of two released in the same cycle the
-lower user goes first.
+Message bit ``m`` of a block is kept in bit ``m mod 32`` of word ``m / 32`` of a hard-decision
+buffer, where a QPSK step ``t`` carries message bit ``t`` and a 16-QAM step carries bits ``3t`` to
+``3t + 2``. A lane delivers the hard decisions of a window as one word of 32 or 96 bits. The buffer
+writes a 96-bit word as three words in consecutive cycles, and the CRC check reads it as it comes,
+one byte per cycle (4 bytes per window for QPSK and 12 for 16-QAM). ``dec_done_crc`` reports the
+register check alone (the rule for a user with zero gain is applied by ``pfd_sch``). A packet is
+the header word followed by words 0 to 31 with word 31 cut to its 14 payload bits (QPSK), or words
+0 to 95 with word 95 cut to its 10 payload bits (16-QAM). Packets leave in the order of their
+release decisions, and of two released in the same cycle the lower user goes first.
 
 pfd_sch
 ~~~~~~~
