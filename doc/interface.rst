@@ -172,7 +172,7 @@ address name          type contents
 0x000   ID            RO   0x50464445
 0x004   CTRL          RW   bit 0 enable: the framers accept blocks only while set
 0x008   STATUS        RO   4:0 jobs in the queue, 8 a job is processing,
-                           9 a job is receiving, 16 a table build is running
+                           9 a job is receiving, 16 a table commit is pending
 0x00c   IRQ_STATUS    W1C  0 status record available, 1 push refused, 2 table write
                            refused, 3 parity error, 4 pivot clamped, 5 table check
                            failed
@@ -212,12 +212,23 @@ no input and retires in order with status INVALID.
 
 Permutation tables are loaded through PERM_CTRL, PERM_DATA and PERM_COMMIT. Entry ``m`` is the code
 position carried by channel position ``m``. The commit builds the inverse table, which takes 4,356
-cycles for a bit table and 2,180 for a symbol table, and sets the bank's valid flag only if the entries form a permutation of the
-table's length. Otherwise IRQ_STATUS bit 5 is set and the bank stays invalid. A write to
-PERM_CTRL, PERM_DATA or PERM_COMMIT that concerns a bank named by a queued or active job, or that
-arrives while a build is running, is refused with SLVERR and IRQ_STATUS bit 2. The same applies to
-TRELLIS_DATA writes to a table that a queued or active job uses. Reads of TRELLIS_DATA return the
-entry at TRELLIS_ADDR.
+cycles for a bit table and 2,180 for a symbol table, and sets the bank's valid flag only if the
+entries form a permutation of the table's length. Otherwise IRQ_STATUS bit 5 is set and the bank
+stays invalid. A commit is pending from its PERM_COMMIT write until its build ends, and STATUS bit
+16 shows it. A write to PERM_CTRL, PERM_DATA or PERM_COMMIT is refused with SLVERR and IRQ_STATUS
+bit 2 when it concerns a bank named by a queued or active job, or when a commit is pending. The
+same applies to TRELLIS_DATA writes to a table that a queued or active job uses. Reads of
+TRELLIS_DATA return the entry at TRELLIS_ADDR.
+
+A parity error in one direction of a valid bank makes the block rebuild that direction from the
+other, and passes and gathers that need the bank wait until the rebuild ends. A rebuild refuses no
+register write. A PERM_COMMIT that arrives during a rebuild completes with OKAY and its build starts
+when the rebuild ends, so the commit stays pending for up to about two build times. A PERM_CTRL to
+the bank under rebuild stops the rebuild. Damage to both directions, or a rebuild that fails its
+check, clears the bank's valid flag in PERM_VALID. A job is checked against PERM_VALID only when it
+is pushed. A decoder pass or feedback gather of a queued or active job that starts on a bank whose
+valid flag has since cleared uses zero values and counts as a parity error, so the job retires with
+PARITY.
 
 An abort by tag affects the queued or active job with that tag, or nothing if there is none.
 
@@ -254,5 +265,10 @@ push in the cycle a status record retires    the entry is freed first, the push 
 two decoder lanes ready on m_axis_bits       lower user index first, packets never interleave
 status record and bit packets of one job     every packet of the job before its record
 table write while a job names the table      refused with SLVERR, the table is unchanged
+table write while a commit is pending        refused with SLVERR, the table is unchanged
+table write during a parity rebuild          accepted, a PERM_COMMIT builds when the rebuild
+                                             ends, a PERM_CTRL to the rebuilt bank stops it
+PERM_COMMIT right after the last PERM_DATA   the table's last word is written before the build
+pass or gather on a bank that became invalid zero values, the job retires with PARITY
 abort of a job that has retired              no effect
 ============================================ ===============================================

@@ -802,7 +802,9 @@ four return on one 176-bit bus.
 The load writes ``T`` a word at a time. PERM_DATA entries arrive in position order, the unit collects
 16 of them in a register and writes the word in the cycle after entry ``16w + 15`` arrives. A load
 therefore needs no read-modify-write and takes no cycles beyond its PERM_DATA writes. Writes past the
-table length are dropped.
+table length are dropped. A build does not start while a load word waits to be written (from the
+cycle of entry ``16w + 15`` to the cycle of its write), because the builder would take the port
+from it.
 
 The builder writes the other direction one entry at a time by read-modify-write. It walks the source
 direction through a two-word stream of its own, and source entry ``i`` with value ``v`` writes ``i``
@@ -820,24 +822,38 @@ of the build in its word makes no read either and merges into zeros. A 128-bit t
 cleared when a build starts, marks the destination words touched so far. A build therefore never
 depends on the old contents of the destination, and it reads only words that it has written.
 
-A build takes two cycles per entry and two per source word. After a PERM_COMMIT, ``ilv_perm_busy``
-stays high for 4,356 cycles for a bit table and 2,180 for a symbol table, and a rebuild occupies
-the builder as long. The check fails on a position hit twice, a position outside the table, a parity
-error on any read of the build, or a load count other than the table length since ``PERM_CTRL``. A
-commit with the wrong count fails at once without a build.
+A build takes two cycles per entry and two per source word, 4,356 cycles for a bit table and 2,180
+for a symbol table, whether it follows a commit or rebuilds a damaged direction. ``ilv_perm_busy``
+is high from a PERM_COMMIT until the end of its build and never for a rebuild alone, so after a
+commit that finds the builder free it stays high for the build time. The check fails on a position
+hit twice, a position outside the table, a parity error on any read of the build, or a load count
+other than the table length since ``PERM_CTRL``. A commit with the wrong count fails at once
+without a build.
 
 Each bank's port goes to the builder while it works on the bank, else to the load while it writes
 the bank, else to the stream whose turn it is. The builder and the streams never share a bank,
 because a lane or gather does not start on a bank under build and a rebuild does not start on a bank
-that a lane or gather reads. The load writes only a bank that no queued or active job names. Banks
-have ports of their own, so a load or a build runs while jobs read other banks.
+that a lane or gather reads. The load writes only a bank that no queued or active job names. It
+never writes the bank under build either, because a rebuilt bank is valid and the load of a valid
+bank has taken its full count, so further entries are dropped. Banks have ports of their own, and the builder and the load have
+separate write data, so a load runs during a rebuild of another bank and a build runs while jobs
+read other banks.
 
 A read with a parity error pulses ``ilv_perr``. In a valid bank it marks the direction that holds
 the word as damaged. A bank with one damaged direction is rebuilt from the other by the same
-builder, lowest bank first, as soon as no lane or gather is reading it, and a commit waits for the
-builder to be free. A lane or gather that needs the bank waits until the rebuild ends, and
-``ilv_perm_busy`` is high meanwhile. Damage to both directions clears the bank's valid flag, and so
-does a rebuild that fails its check. A ``PERM_CTRL`` to a bank under rebuild stops the rebuild.
+builder, lowest bank first, as soon as no lane or gather is reading it. A lane or gather that needs
+the bank waits until the rebuild ends. Damage to both directions clears the bank's valid flag, and
+so does a rebuild that fails its check. A failed rebuild has already written most of its
+destination words with fresh parity, so the bank's contents are wrong but read back clean.
+
+A rebuild does not raise ``ilv_perm_busy``, so ``pfd_ctl`` accepts table writes during it under its
+usual rules. A PERM_COMMIT that arrives during a rebuild is kept pending, and its build starts in
+the cycle after the rebuild ends. A ``PERM_CTRL`` to the bank under rebuild stops the rebuild and
+clears the bank's flags. ``pfd_ctl`` accepts that write only when no job names the bank.
+
+A lane or gather that starts on a bank whose valid flag is clear still walks the table, but it sends
+zero metrics or zero soft values and pulses ``ilv_perr`` two cycles after its start. This covers a
+job that passed validation while the bank was valid, and the job ends with PARITY.
 
 Metric buffers and lanes
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -854,7 +870,8 @@ receive its 512 beats up to ``map_llr_last``, because only the lane's read frees
 starts a full buffer when it is idle and the bank is not held, and issues a step whenever its output
 queue has room for every step in flight and its read stream holds the table word. The first step
 reaches ``ilv_dec_*`` 9 to 12 cycles after the user's last metric beat, depending on the stream's
-turn, and 1,024 steps take 1,030 cycles when ``ilv_dec_ready`` stays high.
+turn. When ``ilv_dec_ready`` stays high the steps follow one per cycle, so step 1023 leaves 1,032 to
+1,035 cycles after the last metric beat.
 
 Soft-value buffers and gather
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
