@@ -116,17 +116,160 @@ module pfd_ilv_stream_checker (
 endmodule
 
 module pfd_ilv_perm_checker (
-    input logic clk,
-    input logic rst_n,
-    input logic load_flush,
-    input logic build_en,
-    input logic build_we
+    input logic        clk,
+    input logic        rst_n,
+    input logic        cfg_valid,
+    input logic        cfg_kind,
+    input logic        wr_valid,
+    input logic [10:0] waddr,
+    input logic        build_start,
+    input logic        build_active,
+    input logic [ 3:0] build_bank,
+    input logic        load_flush,
+    input logic [ 3:0] load_flush_bank
 );
 
-  // the load and the builder share the write data of the banks
-  one_writer :
-  assert property (@(posedge clk) disable iff (!rst_n) !(load_flush && build_en && build_we))
-  else $error("%m: load and build write in one cycle");
+  // a load word is pending from its sixteenth entry until the cycle it is written
+  logic        kind;
+  logic [11:0] entries;
+  logic        word_done_d1;
+
+  wire         in_table = entries < (kind ? 12'd1024 : 12'd2048);
+  wire         word_done = wr_valid && waddr[3:0] == 4'hf && in_table;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kind         <= 1'b0;
+      entries      <= '0;
+      word_done_d1 <= 1'b0;
+    end else begin
+      if (cfg_valid) begin
+        kind    <= cfg_kind;
+        entries <= '0;
+      end else if (wr_valid && entries != 12'hfff) begin
+        entries <= entries + 12'd1;
+      end
+      word_done_d1 <= word_done;
+    end
+  end
+
+  build_waits_for_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      build_start |-> !word_done && !word_done_d1)
+  else $error("%m: build started with a load word pending");
+
+  load_word_written :
+  assert property (@(posedge clk) disable iff (!rst_n) word_done |=> load_flush)
+  else $error("%m: load word not written in the cycle after its last entry");
+
+  load_outside_build :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_flush && build_active |-> load_flush_bank != build_bank)
+  else $error("%m: load write to bank %0d under build", $sampled(build_bank));
+
+endmodule
+
+module pfd_ilv_lane_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        start,
+    input logic [ 3:0] start_bank,
+    input logic [15:0] bank_valid,
+    input logic        issue,
+    input logic        perr,
+    input logic        step_valid,
+    input logic [15:0] step_data
+);
+
+  // steps of a run that started on an invalid bank, three cycles to the queue
+  logic run_invalid;
+  logic [2:0] invalid_step;
+
+  wire start_invalid = start && !bank_valid[start_bank];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_invalid  <= 1'b0;
+      invalid_step <= '0;
+    end else begin
+      if (start) begin
+        run_invalid <= !bank_valid[start_bank];
+      end
+      invalid_step <= {invalid_step[1:0], issue && run_invalid};
+    end
+  end
+
+  invalid_start_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) start_invalid |=> perr)
+  else $error("%m: start on an invalid bank without a parity error");
+
+  invalid_steps_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      invalid_step[2] |-> step_valid && step_data == '0)
+  else $error("%m: metrics from an invalid bank");
+
+endmodule
+
+module pfd_ilv_gather_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        start,
+    input logic [ 3:0] start_bank,
+    input logic [15:0] bank_valid,
+    input logic        take,
+    input logic        perr,
+    input logic        beat_valid,
+    input logic [63:0] beat_data
+);
+
+  // beats of a gather that started on an invalid bank, four cycles to the port
+  logic run_invalid;
+  logic [3:0] invalid_beat;
+
+  wire start_invalid = start && !bank_valid[start_bank];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_invalid  <= 1'b0;
+      invalid_beat <= '0;
+    end else begin
+      if (start) begin
+        run_invalid <= !bank_valid[start_bank];
+      end
+      invalid_beat <= {invalid_beat[2:0], take && run_invalid};
+    end
+  end
+
+  invalid_start_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) start_invalid |=> perr)
+  else $error("%m: gather on an invalid bank without a parity error");
+
+  invalid_beats_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      invalid_beat[3] |-> beat_valid && beat_data == '0)
+  else $error("%m: soft values from an invalid bank");
+
+endmodule
+
+module pfd_ilv_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 1:0] lane_start,
+    input logic [ 7:0] lane_start_bank,
+    input logic        gather_start,
+    input logic [ 3:0] gather_start_bank,
+    input logic [15:0] bank_valid,
+    input logic        perr
+);
+
+  // a read of an invalid bank always reaches ilv_perr, two cycles after its start
+  wire invalid_start = (lane_start[0] && !bank_valid[lane_start_bank[3:0]])
+      || (lane_start[1] && !bank_valid[lane_start_bank[7:4]])
+      || (gather_start && !bank_valid[gather_start_bank]);
+
+  invalid_bank_perr :
+  assert property (@(posedge clk) disable iff (!rst_n) invalid_start |-> ##2 perr)
+  else $error("%m: lane or gather on an invalid bank without ilv_perr");
 
 endmodule
 
@@ -168,9 +311,50 @@ bind pfd_ilv_stream pfd_ilv_stream_checker u_stream_checker (
 );
 
 bind pfd_ilv_perm pfd_ilv_perm_checker u_perm_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cfg_valid      (ctl_perm_cfg_valid),
+    .cfg_kind       (ctl_perm_kind),
+    .wr_valid       (ctl_perm_wr_valid),
+    .waddr          (ctl_perm_waddr),
+    .build_start    (start_commit || start_rebuild),
+    .build_active   (build_active),
+    .build_bank     (build_bank),
+    .load_flush     (load_flush_q),
+    .load_flush_bank(load_flush_bank_q)
+);
+
+bind pfd_ilv_lane pfd_ilv_lane_checker u_lane_checker (
     .clk       (clk),
     .rst_n     (rst_n),
-    .load_flush(load_flush_q),
-    .build_en  (build_en),
-    .build_we  (build_we)
+    .start     (start),
+    .start_bank(start_bank),
+    .bank_valid(bank_valid),
+    .issue     (issue),
+    .perr      (perr),
+    .step_valid(d3_valid_q),
+    .step_data (metrics)
+);
+
+bind pfd_ilv_gather pfd_ilv_gather_checker u_gather_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .start     (fwd_start),
+    .start_bank(fwd_start_bank),
+    .bank_valid(bank_valid),
+    .take      (take),
+    .perr      (perr),
+    .beat_valid(gather_valid),
+    .beat_data (gather_data)
+);
+
+bind pfd_ilv pfd_ilv_checker u_ilv_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .lane_start       (lane_start),
+    .lane_start_bank  (lane_start_bank),
+    .gather_start     (gather_fwd_start),
+    .gather_start_bank(gather_fwd_start_bank),
+    .bank_valid       (ilv_perm_valid),
+    .perr             (ilv_perr)
 );

@@ -117,6 +117,8 @@ module pfd_ilv (
   wire    [        LANES-1:0] lane_perr;
   wire    [    PFD_BANKS-1:0] bank_hold;
   wire                        perm_perr;
+  wire                        gather_perr;
+  wire                        bank_perr;
 
   wire                        assign_take = sch_assign_valid && ilv_assign_ready;
 
@@ -197,8 +199,11 @@ module pfd_ilv (
       .gather_data       (gather_fwd_data),
       .gather_bank       (gather_fwd_bank),
       .gather_busy       (gather_busy),
-      .perr              (perm_perr)
+      .perr              (bank_perr)
   );
+
+  // a gather that starts on an invalid bank counts as a bank error
+  assign perm_perr = bank_perr || gather_perr;
 
   // decoder lanes and their soft-value buffers
   wire [             PARTS-1:0] gather_soft_rd;
@@ -226,6 +231,7 @@ module pfd_ilv (
           .llr_data    (map_llr_data),
           .llr_last    (map_llr_last),
           .bank_hold   (bank_hold),
+          .bank_valid  (ilv_perm_valid),
           .soft_hold   (gather_soft_busy[2*g+soft_next_q[g]]),
           .start       (lane_start[g]),
           .start_user  (lane_start_user[g*USER_W+:USER_W]),
@@ -279,6 +285,7 @@ module pfd_ilv (
       .start_bank    (user_bank_q[sch_gather_user*BANK_W+:BANK_W]),
       .start_mode    (user_mode_q[sch_gather_user]),
       .bank_hold     (bank_hold),
+      .bank_valid    (ilv_perm_valid),
       .fwd_start     (gather_fwd_start),
       .fwd_start_bank(gather_fwd_start_bank),
       .fwd_start_mode(gather_fwd_start_mode),
@@ -296,7 +303,8 @@ module pfd_ilv (
       .gather_valid  (ilv_gather_valid),
       .gather_addr   (ilv_gather_addr),
       .gather_data   (ilv_gather_data),
-      .gather_last   (ilv_gather_last)
+      .gather_last   (ilv_gather_last),
+      .perr          (gather_perr)
   );
 
   // parity errors of every buffer, one pulse per cycle

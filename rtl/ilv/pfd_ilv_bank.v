@@ -8,7 +8,8 @@ module pfd_ilv_bank (
     load_en,
     load_bank,
     load_addr,
-    write_word,
+    load_word,
+    build_word,
     stream_en,
     stream_bank,
     stream_addr,
@@ -36,7 +37,8 @@ module pfd_ilv_bank (
   input wire load_en;
   input wire [BANK_W-1:0] load_bank;
   input wire [ADDR_W-1:0] load_addr;
-  input wire [WORD_W-1:0] write_word;
+  input wire [WORD_W-1:0] load_word;
+  input wire [WORD_W-1:0] build_word;
   input wire stream_en;
   input wire [BANK_W-1:0] stream_bank;
   input wire [ADDR_W-1:0] stream_addr;
@@ -72,7 +74,7 @@ module pfd_ilv_bank (
       .en   (en),
       .we   (we),
       .addr (addr),
-      .wdata(write_word),
+      .wdata(own_build ? build_word : load_word),
       .rdata(rdata),
       .perr (perr)
   );

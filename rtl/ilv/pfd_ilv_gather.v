@@ -7,6 +7,7 @@ module pfd_ilv_gather (
     start_bank,
     start_mode,
     bank_hold,
+    bank_valid,
     fwd_start,
     fwd_start_bank,
     fwd_start_mode,
@@ -24,7 +25,8 @@ module pfd_ilv_gather (
     gather_valid,
     gather_addr,
     gather_data,
-    gather_last
+    gather_last,
+    perr
 );
 
   `include "pfd_defs.vh"
@@ -46,6 +48,7 @@ module pfd_ilv_gather (
   input wire [BANK_W-1:0] start_bank;
   input wire start_mode;
   input wire [PFD_BANKS-1:0] bank_hold;
+  input wire [PFD_BANKS-1:0] bank_valid;
   output wire fwd_start;
   output wire [BANK_W-1:0] fwd_start_bank;
   output wire fwd_start_mode;
@@ -64,6 +67,7 @@ module pfd_ilv_gather (
   output wire [BEAT_W-1:0] gather_addr;
   output wire [PFD_PAIR_W-1:0] gather_data;
   output wire gather_last;
+  output wire perr;
 
   // one request may wait behind a running gather or a bank rebuild
   reg                    pend_q;
@@ -78,22 +82,27 @@ module pfd_ilv_gather (
   reg                    run_buf_q;
   reg  [     BANK_W-1:0] run_bank_q;
   reg                    run_mode_q;
+  reg                    run_invalid_q;
+  reg                    invalid_start_q;
 
   reg                    g1_valid_q;
   reg  [     BEAT_W-1:0] g1_beat_q;
   reg                    g1_mode_q;
   reg                    g1_lane_q;
   reg                    g1_buf_q;
+  reg                    g1_invalid_q;
   reg                    g2_valid_q;
   reg                    g2_lane_q;
   reg                    g2_buf_q;
   reg  [     BEAT_W-1:0] g2_beat_q;
   reg                    g2_mode_q;
   reg  [PARTS*POS_W-1:0] g2_code_q;
+  reg                    g2_invalid_q;
   reg                    g3_valid_q;
   reg  [     BEAT_W-1:0] g3_beat_q;
   reg                    g3_mode_q;
   reg  [      PARTS-1:0] g3_half_q;
+  reg                    g3_invalid_q;
 
   reg                    out_valid_q;
   reg  [     BEAT_W-1:0] out_addr_q;
@@ -109,18 +118,22 @@ module pfd_ilv_gather (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pend_q      <= 1'b0;
-      pend_lane_q <= 1'b0;
-      pend_buf_q  <= 1'b0;
-      pend_bank_q <= {BANK_W{1'b0}};
-      pend_mode_q <= 1'b0;
-      run_q       <= 1'b0;
-      beat_q      <= {BEAT_W{1'b0}};
-      run_lane_q  <= 1'b0;
-      run_buf_q   <= 1'b0;
-      run_bank_q  <= {BANK_W{1'b0}};
-      run_mode_q  <= 1'b0;
+      pend_q          <= 1'b0;
+      pend_lane_q     <= 1'b0;
+      pend_buf_q      <= 1'b0;
+      pend_bank_q     <= {BANK_W{1'b0}};
+      pend_mode_q     <= 1'b0;
+      run_q           <= 1'b0;
+      beat_q          <= {BEAT_W{1'b0}};
+      run_lane_q      <= 1'b0;
+      run_buf_q       <= 1'b0;
+      run_bank_q      <= {BANK_W{1'b0}};
+      run_mode_q      <= 1'b0;
+      run_invalid_q   <= 1'b0;
+      invalid_start_q <= 1'b0;
     end else begin
+      invalid_start_q <= launch && !bank_valid[pend_bank_q];
+
       if (start) begin
         pend_q      <= 1'b1;
         pend_lane_q <= start_lane;
@@ -132,12 +145,13 @@ module pfd_ilv_gather (
       end
 
       if (launch) begin
-        run_q      <= 1'b1;
-        beat_q     <= {BEAT_W{1'b0}};
-        run_lane_q <= pend_lane_q;
-        run_buf_q  <= pend_buf_q;
-        run_bank_q <= pend_bank_q;
-        run_mode_q <= pend_mode_q;
+        run_q         <= 1'b1;
+        beat_q        <= {BEAT_W{1'b0}};
+        run_lane_q    <= pend_lane_q;
+        run_buf_q     <= pend_buf_q;
+        run_bank_q    <= pend_bank_q;
+        run_mode_q    <= pend_mode_q;
+        run_invalid_q <= !bank_valid[pend_bank_q];
       end else if (take) begin
         beat_q <= beat_q + 1'b1;
         if (beat_q == LAST_BEAT) begin
@@ -199,19 +213,23 @@ module pfd_ilv_gather (
     g1_beat_q <= beat_q;
     g1_mode_q <= run_mode_q;
     g1_lane_q <= run_lane_q;
-    g1_buf_q  <= run_buf_q;
+    g1_buf_q <= run_buf_q;
+    g1_invalid_q <= run_invalid_q;
     g2_lane_q <= g1_lane_q;
-    g2_buf_q  <= g1_buf_q;
+    g2_buf_q <= g1_buf_q;
     g2_beat_q <= g1_beat_q;
     g2_mode_q <= g1_mode_q;
     g2_code_q <= code;
+    g2_invalid_q <= g1_invalid_q;
     g3_beat_q <= g2_beat_q;
     g3_mode_q <= g2_mode_q;
+    g3_invalid_q <= g2_invalid_q;
     for (k = 0; k < PARTS; k = k + 1) begin
       g3_half_q[k] <= g2_code_q[k*POS_W];
     end
     out_addr_q <= g3_beat_q;
-    out_data_q <= values;
+    // a gather on an invalid bank sends zeros
+    out_data_q <= g3_invalid_q ? {PFD_PAIR_W{1'b0}} : values;
   end
 
   // soft-value buffers that a waiting or running gather has still to read
@@ -242,5 +260,6 @@ module pfd_ilv_gather (
   assign gather_addr  = out_addr_q;
   assign gather_data  = out_data_q;
   assign gather_last  = out_valid_q && out_addr_q == LAST_BEAT;
+  assign perr         = invalid_start_q;
 
 endmodule

@@ -12,6 +12,7 @@ module pfd_ilv_lane (
     llr_data,
     llr_last,
     bank_hold,
+    bank_valid,
     soft_hold,
     start,
     start_user,
@@ -70,6 +71,7 @@ module pfd_ilv_lane (
   input wire [WORD_W-1:0] llr_data;
   input wire llr_last;
   input wire [PFD_BANKS-1:0] bank_hold;
+  input wire [PFD_BANKS-1:0] bank_valid;
   input wire soft_hold;
   output wire start;
   output wire [USER_W-1:0] start_user;
@@ -104,6 +106,8 @@ module pfd_ilv_lane (
   reg [USER_W-1:0] run_user_q;
   reg [BANK_W-1:0] run_bank_q;
   reg run_mode_q;
+  reg run_invalid_q;
+  reg invalid_start_q;
 
   // pipeline: inverse table read, metric read, output queue
   reg d1_valid_q;
@@ -112,12 +116,14 @@ module pfd_ilv_lane (
   reg d1_buf_q;
   reg [USER_W-1:0] d1_user_q;
   reg d1_mode_q;
+  reg d1_invalid_q;
   reg d2_valid_q;
   reg d2_first_q;
   reg d2_last_q;
   reg d2_buf_q;
   reg [USER_W-1:0] d2_user_q;
   reg d2_mode_q;
+  reg d2_invalid_q;
   reg [POS_W-1:0] d2_even_q;
   reg [POS_W-1:0] d2_odd_q;
   reg d3_valid_q;
@@ -126,6 +132,7 @@ module pfd_ilv_lane (
   reg d3_buf_q;
   reg [USER_W-1:0] d3_user_q;
   reg d3_mode_q;
+  reg d3_invalid_q;
   reg [1:0] d3_select0_q;
   reg [1:0] d3_select1_q;
 
@@ -155,16 +162,20 @@ module pfd_ilv_lane (
         buf_user_q[i] <= {USER_W{1'b0}};
         buf_bank_q[i] <= {BANK_W{1'b0}};
       end
-      buf_mode_q   <= {BUFFERS{1'b0}};
-      assign_ptr_q <= 1'b0;
-      read_ptr_q   <= 1'b0;
-      run_q        <= 1'b0;
-      step_q       <= {STEP_W{1'b0}};
-      run_buf_q    <= 1'b0;
-      run_user_q   <= {USER_W{1'b0}};
-      run_bank_q   <= {BANK_W{1'b0}};
-      run_mode_q   <= 1'b0;
+      buf_mode_q      <= {BUFFERS{1'b0}};
+      assign_ptr_q    <= 1'b0;
+      read_ptr_q      <= 1'b0;
+      run_q           <= 1'b0;
+      step_q          <= {STEP_W{1'b0}};
+      run_buf_q       <= 1'b0;
+      run_user_q      <= {USER_W{1'b0}};
+      run_bank_q      <= {BANK_W{1'b0}};
+      run_mode_q      <= 1'b0;
+      run_invalid_q   <= 1'b0;
+      invalid_start_q <= 1'b0;
     end else begin
+      invalid_start_q <= launch && !bank_valid[buf_bank_q[read_ptr_q]];
+
       for (i = 0; i < BUFFERS; i = i + 1) begin
         if (fill_hit[i] && llr_last) begin
           state_q[i] <= BUF_FULL;
@@ -192,6 +203,7 @@ module pfd_ilv_lane (
         run_user_q <= buf_user_q[read_ptr_q];
         run_bank_q <= buf_bank_q[read_ptr_q];
         run_mode_q <= buf_mode_q[read_ptr_q];
+        run_invalid_q <= !bank_valid[buf_bank_q[read_ptr_q]];
       end else if (issue) begin
         step_q <= step_q + 1'b1;
         if (step_q == LAST_STEP) begin
@@ -220,12 +232,14 @@ module pfd_ilv_lane (
     d1_buf_q     <= run_buf_q;
     d1_user_q    <= run_user_q;
     d1_mode_q    <= run_mode_q;
+    d1_invalid_q <= run_invalid_q;
 
     d2_first_q   <= d1_first_q;
     d2_last_q    <= d1_last_q;
     d2_buf_q     <= d1_buf_q;
     d2_user_q    <= d1_user_q;
     d2_mode_q    <= d1_mode_q;
+    d2_invalid_q <= d1_invalid_q;
     d2_even_q    <= tinv_data[0+:POS_W];
     d2_odd_q     <= tinv_data[POS_W+:POS_W];
 
@@ -234,6 +248,7 @@ module pfd_ilv_lane (
     d3_buf_q     <= d2_buf_q;
     d3_user_q    <= d2_user_q;
     d3_mode_q    <= d2_mode_q;
+    d3_invalid_q <= d2_invalid_q;
     d3_select0_q <= d2_mode_q ? {d2_even_q[9], 1'b0} : {d2_even_q[10], d2_even_q[0]};
     d3_select1_q <= {d2_odd_q[10], d2_odd_q[0]};
   end
@@ -275,7 +290,10 @@ module pfd_ilv_lane (
   wire [METRIC_W-1:0] half1 = read_words[WORD_W+d3_select1_q[1]*METRIC_W+:METRIC_W];
   wire [PFD_LLR_W-1:0] llr0 = half0[d3_select0_q[0]*PFD_LLR_W+:PFD_LLR_W];
   wire [PFD_LLR_W-1:0] llr1 = half1[d3_select1_q[0]*PFD_LLR_W+:PFD_LLR_W];
-  wire [METRIC_W-1:0] metrics = d3_mode_q ? half0 : {llr1, llr0};
+  wire [METRIC_W-1:0] picked = d3_mode_q ? half0 : {llr1, llr0};
+
+  // a run on an invalid bank feeds zeros and reports a parity error at its start
+  wire [METRIC_W-1:0] metrics = d3_invalid_q ? {METRIC_W{1'b0}} : picked;
 
   wire [OUT_W-1:0] out_word;
 
@@ -311,6 +329,6 @@ module pfd_ilv_lane (
   assign tinv_rd     = issue;
   assign tinv_bank   = run_bank_q;
   assign busy        = run_q;
-  assign perr        = |copy_perr;
+  assign perr        = |copy_perr || invalid_start_q;
 
 endmodule

@@ -160,7 +160,11 @@ module pfd_ilv_perm (
     end
   end
 
-  wire builder_idle = !build_active && !build_done;
+  // A build starts only once the last load word has reached its bank, because
+  // the builder takes the port from the load.
+  wire load_last_entry = load_write && ctl_perm_waddr[SLOT_W-1:0] == {SLOT_W{1'b1}};
+  wire load_pending = load_last_entry || load_flush_q;
+  wire builder_idle = !build_active && !build_done && !load_pending;
   wire start_commit = builder_idle && commit_pending_q;
   wire start_rebuild = builder_idle && !commit_pending_q && |candidates;
   wire cancel = ctl_perm_cfg_valid && build_active && !build_done_commit
@@ -247,7 +251,7 @@ module pfd_ilv_perm (
       end
 
       // T is written a whole word at a time, after its sixteenth entry
-      load_flush_q      <= load_write && ctl_perm_waddr[SLOT_W-1:0] == {SLOT_W{1'b1}};
+      load_flush_q      <= load_last_entry;
       load_flush_bank_q <= load_bank_q;
       load_flush_addr_q <= {1'b0, ctl_perm_waddr[POS_W-1:SLOT_W]};
 
@@ -365,8 +369,6 @@ module pfd_ilv_perm (
   end
 
   // banks
-  wire [WORD_W-1:0] write_word = load_flush_q ? load_word_q : build_wdata;
-
   generate
     for (g = 0; g < PFD_BANKS; g = g + 1) begin : g_bank
       pfd_ilv_bank #(
@@ -381,7 +383,8 @@ module pfd_ilv_perm (
           .load_en     (load_flush_q),
           .load_bank   (load_flush_bank_q),
           .load_addr   (load_flush_addr_q),
-          .write_word  (write_word),
+          .load_word   (load_word_q),
+          .build_word  (build_wdata),
           .stream_en   (stream_req_q),
           .stream_bank (stream_req_bank_q),
           .stream_addr (stream_req_addr_q),
@@ -426,7 +429,7 @@ module pfd_ilv_perm (
   assign gather_ready = stream_ready[GATHER_LOW] && stream_ready[GATHER_HIGH];
   assign gather_data  = stream_data[GATHER_LOW*PAIR_W+:2*PAIR_W];
   assign bank_hold    = hold;
-  assign perm_busy    = build_active || build_done || commit_pending_q;
+  assign perm_busy    = commit_pending_q || ((build_active || build_done) && build_done_commit);
   assign perm_valid   = valid_q;
   assign perm_kind    = kind_q;
   assign perm_fail    = fail_q;
