@@ -1,9 +1,10 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it, working concrete
-cases through it. A second review of the plan added the cases R-1 to R-5. Each row gives the
-failing case, its severity, the fix now in the specification, and the test or run that covers it.
+The plan was reviewed before design work by reviewers who had no part in it, working concrete cases
+through it. A second review of the plan added the cases R-1 to R-5, and a review of the permutation
+banks in one wide macro per bank added PB-1 to PB-4. Each row gives the failing case, its severity,
+the fix now in the specification, and the test or run that covers it.
 A test named as planned has not been written yet.
 
 ======= ======== ============================================== ============================================= =========================
@@ -56,4 +57,21 @@ R-4     high     Job 10 uses antennas 0 to 2 and job 11 all     Each framer serv
 R-5     medium   A block arrives with no job queued. Holding    A framer with no job discards whole blocks    top-unqueued-block-sim
                  it stalls a live radio, discarding it is not   without backpressure. A job must be pushed
                  specified.                                     before its block's first start beat.
+PB-1    medium   A parity error in bank 3's inverse starts a    A lane or gather that starts on a bank whose  pfd_ilv checker
+                 rebuild, and a second error in T fails it      valid flag is clear sends zero values and     assertions only; no top-
+                 after most inverse words were rewritten with   raises a parity error, so the job retires     level test yet
+                 zero slots and good parity. A job queued       PARITY.
+                 before the failure reads them without a parity
+                 error and decodes wrong bits.
+PB-2    medium   Bank 3 is rebuilt while software loads bank 9. Only a commit build refuses table writes.     top-perm-banks-sim
+                 The interface refused PERM_DATA during any     Writes during a rebuild are accepted, and a   (commit builds); rebuild
+                 build, the microarchitecture accepted it, and  commit waits for the rebuild to end. Load and cases by assertions only
+                 the load's count became unpredictable.         build have separate write data.
+PB-3    low      The first lane step now follows the last       Figure restated from the pipeline.            not measured by a test
+                 metric beat by 9 to 12 cycles, but the text
+                 still gave 1,030 cycles for 1,024 steps.
+PB-4    low      PERM_COMMIT in the cycle after the last        No build starts while a load word waits to be pfd_ilv checker
+                 PERM_DATA could start the builder before the   written.                                      assertion; never
+                 last load word reached the bank, which then                                                  triggered by the tests
+                 fails a valid table.
 ======= ======== ============================================== ============================================= =========================
