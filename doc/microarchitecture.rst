@@ -563,10 +563,14 @@ Block slots and their ownership, the estimates framer and the estimate slots, th
 ``Vbar``, ``Y`` and the time-domain soft symbols, the sequencing of passes, early termination and
 retirement. It drives the ``sch_*`` signals above and takes the estimates port.
 
-The unit is four modules. ``pfd_sch_estfrm`` is the estimates framer with the two estimate slots,
-``pfd_sch_jobs`` takes jobs, announces them and retires them in order, ``pfd_sch_seq`` sequences
-the head job through its iterations, and ``pfd_sch_buf`` holds ``R``, ``Vbar``, ``Y`` and the
-time-domain soft symbols with their readers and writers.
+``pfd_sch_estfrm`` is the estimates framer with the two estimate slots, and ``pfd_sch_jobs`` takes
+jobs, announces them and retires them in order. ``pfd_sch_seq`` sequences the head job through its
+front transform, passes and iterations. Under it, ``pfd_sch_iter`` keeps the users' state across
+iterations, decides releases and hands out the feedback gathers, and ``pfd_sch_feed`` loads the time
+pass contexts, assigns the users to the decoder lanes and feeds the inverse engine. ``pfd_sch_buf``
+holds the block buffers, one module each with its writer and readers: ``pfd_sch_spectra`` for ``R``
+and ``Vbar`` and the pass that reads them, ``pfd_sch_ybuf`` for ``Y`` and the inverse engine's
+input, and ``pfd_sch_soft`` for the time-domain soft symbols and the time pass.
 
 ======================== ===== ============== ===============================================
 signal                   dir   width          meaning

@@ -182,29 +182,67 @@ module pfd_sch_checker (
 
 endmodule
 
-module pfd_sch_buf_checker (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       fft_fwd_valid,
-    input logic [8:0] fft_fwd_addr,
-    input logic       pend_valid_q,
-    input logic       write_now,
-    input logic       fwd_push,
-    input logic       fwd_queue_ready,
-    input logic       fwd_queue_valid,
-    input logic       y_write,
-    input logic       read_issue,
-    input logic       gather_write,
-    input logic       tz_read,
-    input logic [2:0] gather_user,
-    input logic [2:0] out_user,
-    input logic       inv_hold_release,
-    input logic       hold_q,
-    input logic       inv_read_start,
-    input logic       read_busy_q,
-    input logic       pass_start,
-    input logic       pass_busy_q
+module pfd_sch_spectra_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        fft_fwd_valid,
+    input logic [ 8:0] fft_fwd_addr,
+    input logic        pend_valid_q,
+    input logic [ 3:0] pend_stream_q,
+    input logic [ 7:0] pend_word_q,
+    input logic        write_now,
+    input logic        fwd_push,
+    input logic [ 3:0] fwd_push_stream,
+    input logic        fwd_queue_ready,
+    input logic        fwd_queue_valid,
+    input logic        pass_word_read,
+    input logic [ 7:0] pass_word,
+    input logic [11:0] needed,
+    input logic        new_word,
+    input logic        guard_ok,
+    input logic        pass_gap_q,
+    input logic        pass_start,
+    input logic        pass_busy_q
 );
+
+  localparam int Streams = 12;
+  localparam int Words = 256;
+
+  // words written by the latest transform of each stream
+  logic [Words-1:0] written[Streams];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stream = 0; stream < Streams; stream++) written[stream] <= '0;
+    end else begin
+      if (write_now) written[pend_stream_q][pend_word_q] <= 1'b1;
+      if (fwd_push) written[fwd_push_stream] <= '0;
+    end
+  end
+
+  // the pass stays behind the forward engine's writes
+  logic [Streams-1:0] unwritten;
+
+  always_comb begin
+    for (int stream = 0; stream < Streams; stream++) begin
+      unwritten[stream] = needed[stream] && !written[stream][pass_word];
+    end
+  end
+
+  read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_word_read |-> unwritten == '0)
+  else $error("%m: pass read word %0d of streams %b before it was written", pass_word, unwritten);
+
+  // the writer fills a word every 2 cycles and the pass reads one every 8, so the pass can only wait
+  // for the first word of a transform
+  wire pass_waits = pass_busy_q && !pass_gap_q && new_word && !guard_ok;
+
+  pass_waits_first_word :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_waits |-> pass_word == '0)
+  else $error("%m: pass waits for word %0d of streams %b", pass_word, unwritten);
+
+  pass_waits_for_writer :
+  cover property (@(posedge clk) disable iff (!rst_n) pass_waits);
 
   pending_not_lost :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -219,13 +257,26 @@ module pfd_sch_buf_checker (
   assert property (@(posedge clk) disable iff (!rst_n) fft_fwd_valid |-> fwd_queue_valid)
   else $error("%m: forward output without a started transform");
 
+  pass_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_start |-> !pass_busy_q)
+  else $error("%m: pass started while one is running");
+
+endmodule
+
+module pfd_sch_ybuf_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic y_write,
+    input logic read_issue,
+    input logic inv_hold_release,
+    input logic hold_q,
+    input logic inv_read_start,
+    input logic read_busy_q
+);
+
   y_one_access :
   assert property (@(posedge clk) disable iff (!rst_n) !(y_write && read_issue))
   else $error("%m: Y written and read in one cycle");
-
-  soft_users_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) !(gather_write && tz_read && gather_user == out_user))
-  else $error("%m: gather and bias on the same user's soft symbols");
 
   release_only_held :
   assert property (@(posedge clk) disable iff (!rst_n) inv_hold_release |-> hold_q)
@@ -235,9 +286,20 @@ module pfd_sch_buf_checker (
   assert property (@(posedge clk) disable iff (!rst_n) inv_read_start |-> !read_busy_q)
   else $error("%m: Y read started while one is running");
 
-  pass_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) pass_start |-> !pass_busy_q)
-  else $error("%m: pass started while one is running");
+endmodule
+
+module pfd_sch_soft_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       gather_write,
+    input logic       tz_read,
+    input logic [2:0] gather_user,
+    input logic [2:0] out_user
+);
+
+  soft_users_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(gather_write && tz_read && gather_user == out_user))
+  else $error("%m: gather and bias on the same user's soft symbols");
 
 endmodule
 
@@ -354,28 +416,47 @@ bind pfd_sch pfd_sch_checker u_sch_checker (
     .sch_bind_valid   (sch_bind_valid)
 );
 
-bind pfd_sch_buf pfd_sch_buf_checker u_buf_checker (
+bind pfd_sch_spectra pfd_sch_spectra_checker u_spectra_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .fft_fwd_valid  (fft_fwd_valid),
+    .fft_fwd_addr   (fft_fwd_addr),
+    .pend_valid_q   (pend_valid_q),
+    .pend_stream_q  (pend_stream_q),
+    .pend_word_q    (pend_word_q),
+    .write_now      (write_now),
+    .fwd_push       (fwd_push),
+    .fwd_push_stream(fwd_push_stream),
+    .fwd_queue_ready(fwd_queue_ready),
+    .fwd_queue_valid(fwd_queue_valid),
+    .pass_word_read (pass_word_read),
+    .pass_word      (pass_word),
+    .needed         (needed),
+    .new_word       (new_word),
+    .guard_ok       (guard_ok),
+    .pass_gap_q     (pass_gap_q),
+    .pass_start     (pass_start),
+    .pass_busy_q    (pass_busy_q)
+);
+
+bind pfd_sch_ybuf pfd_sch_ybuf_checker u_ybuf_checker (
     .clk             (clk),
     .rst_n           (rst_n),
-    .fft_fwd_valid   (fft_fwd_valid),
-    .fft_fwd_addr    (fft_fwd_addr),
-    .pend_valid_q    (pend_valid_q),
-    .write_now       (write_now),
-    .fwd_push        (fwd_push),
-    .fwd_queue_ready (fwd_queue_ready),
-    .fwd_queue_valid (fwd_queue_valid),
     .y_write         (y_write),
     .read_issue      (read_issue),
-    .gather_write    (gather_write),
-    .tz_read         (tz_read),
-    .gather_user     (gather_user),
-    .out_user        (out_user),
     .inv_hold_release(inv_hold_release),
     .hold_q          (hold_q),
     .inv_read_start  (inv_read_start),
-    .read_busy_q     (read_busy_q),
-    .pass_start      (pass_start),
-    .pass_busy_q     (pass_busy_q)
+    .read_busy_q     (read_busy_q)
+);
+
+bind pfd_sch_soft pfd_sch_soft_checker u_soft_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .gather_write(gather_write),
+    .tz_read     (tz_read),
+    .gather_user (gather_user),
+    .out_user    (out_user)
 );
 
 bind pfd_sch_jobs pfd_sch_jobs_checker u_jobs_checker (

@@ -66,23 +66,7 @@ module pfd_sch_buf (
   localparam integer POS_W = PFD_LOG2N;
   localparam integer BEAT_W = PFD_LOG2N - 1;
   localparam integer USER_W = 3;
-  localparam integer SAMPLE_W = 2 * PFD_SAMPLE_W;
-  localparam integer Y_SAMPLE_W = 2 * PFD_Y_W;
-  localparam integer EST_DATA_W = 2 * PFD_EST_W;
-
-  // R and Vbar hold four positions a word, the time-domain soft symbols two beats a word
-  localparam integer STREAMS = PFD_NA + PFD_NU;
   localparam integer STREAM_W = 4;
-  localparam integer QUAD_W = 4 * SAMPLE_W;
-  localparam integer QUAD_DEPTH = PFD_N / 4;
-  localparam integer QUAD_ADDR_W = PFD_LOG2N - 2;
-  localparam integer Y_WORD_W = PFD_NU * PFD_YPAIR_W;
-  localparam integer Y_DEPTH = PFD_N / 2;
-  localparam integer FWD_QUEUE = 4;
-
-  localparam [POS_W-1:0] LAST_POS = {POS_W{1'b1}};
-  localparam [BEAT_W-1:0] LAST_BEAT = {BEAT_W{1'b1}};
-  localparam [QUAD_ADDR_W-1:0] LAST_QUAD = {QUAD_ADDR_W{1'b1}};
 
   input wire clk;
   input wire rst_n;
@@ -103,13 +87,13 @@ module pfd_sch_buf (
   output wire est_rd_slot;
   output wire [POS_W-1:0] est_rd_addr;
   input wire [PFD_H_BUS_W-1:0] est_rd_h;
-  output reg sch_pass_valid;
-  output reg [POS_W-1:0] sch_pass_pos;
-  output reg sch_pass_first;
-  output reg sch_pass_last;
-  output reg [PFD_H_BUS_W-1:0] sch_pass_h;
-  output reg [PFD_R_BUS_W-1:0] sch_pass_r;
-  output reg [PFD_VBAR_BUS_W-1:0] sch_pass_vbar;
+  output wire sch_pass_valid;
+  output wire [POS_W-1:0] sch_pass_pos;
+  output wire sch_pass_first;
+  output wire sch_pass_last;
+  output wire [PFD_H_BUS_W-1:0] sch_pass_h;
+  output wire [PFD_R_BUS_W-1:0] sch_pass_r;
+  output wire [PFD_VBAR_BUS_W-1:0] sch_pass_vbar;
   input wire ic_y_valid;
   input wire [POS_W-1:0] ic_y_pos;
   input wire [PFD_Y_BUS_W-1:0] ic_y_data;
@@ -123,488 +107,117 @@ module pfd_sch_buf (
   input wire [PFD_SH_BUS_W-1:0] sh_bus;
   input wire [PFD_Q0_BUS_W-1:0] q0_bus;
   input wire [PFD_NU-1:0] fb;
-  output reg sch_inv_valid;
-  output reg [PFD_YPAIR_W-1:0] sch_inv_data;
-  output reg sch_inv_last;
-  output reg [PFD_SHIFT_W-1:0] sch_inv_sh;
+  output wire sch_inv_valid;
+  output wire [PFD_YPAIR_W-1:0] sch_inv_data;
+  output wire sch_inv_last;
+  output wire [PFD_SHIFT_W-1:0] sch_inv_sh;
   input wire fft_inv_valid;
   input wire [BEAT_W-1:0] fft_inv_addr;
   input wire [PFD_PAIR_W-1:0] fft_inv_data;
   input wire fft_inv_last;
-  output reg sch_tz_valid;
-  output reg [BEAT_W-1:0] sch_tz_addr;
-  output reg [USER_W-1:0] sch_tz_user;
-  output reg [PFD_PAIR_W-1:0] sch_tz_z;
-  output reg [PFD_PAIR_W-1:0] sch_tz_vbar;
-  output reg [PFD_GAIN_W-1:0] sch_tz_q0;
-  output reg [PFD_SHIFT_W-1:0] sch_tz_sh;
-  output reg sch_tz_last;
+  output wire sch_tz_valid;
+  output wire [BEAT_W-1:0] sch_tz_addr;
+  output wire [USER_W-1:0] sch_tz_user;
+  output wire [PFD_PAIR_W-1:0] sch_tz_z;
+  output wire [PFD_PAIR_W-1:0] sch_tz_vbar;
+  output wire [PFD_GAIN_W-1:0] sch_tz_q0;
+  output wire [PFD_SHIFT_W-1:0] sch_tz_sh;
+  output wire sch_tz_last;
   input wire ilv_gather_valid;
   input wire [BEAT_W-1:0] ilv_gather_addr;
   input wire [PFD_PAIR_W-1:0] ilv_gather_data;
   input wire [USER_W-1:0] gather_user;
   output wire perr;
 
-  // forward engine destinations, one per started transform
-  wire fwd_queue_ready;
-  wire fwd_queue_valid;
-  wire [STREAM_W-1:0] fwd_stream;
-  wire [$clog2(FWD_QUEUE):0] fwd_queue_count;
-
-  pfd_fifo #(
-      .DEPTH(FWD_QUEUE),
-      .WIDTH(STREAM_W)
-  ) u_fwd_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (fwd_push),
-      .in_ready (fwd_queue_ready),
-      .in_data  (fwd_push_stream),
-      .out_valid(fwd_queue_valid),
-      .out_ready(fft_fwd_valid && fft_fwd_last),
-      .out_data (fwd_stream),
-      .count    (fwd_queue_count)
-  );
-
-  // forward output words, written one cycle later unless the pass reads then
-  reg [PFD_PAIR_W-1:0] fwd_even_q;
-  reg pend_valid_q;
-  reg [STREAM_W-1:0] pend_stream_q;
-  reg [QUAD_ADDR_W-1:0] pend_word_q;
-  reg [QUAD_W-1:0] pend_data_q;
-  reg [STREAMS-1:0] complete_q;
-  reg [STREAM_W-1:0] written_stream_q;
-  reg [QUAD_ADDR_W:0] written_count_q;
-
-  wire pass_word_read;
-  wire write_now = pend_valid_q && !pass_word_read;
-
-  always @(posedge clk) begin
-    if (fft_fwd_valid && !fft_fwd_addr[0]) begin
-      fwd_even_q <= fft_fwd_data;
-    end
-    if (fft_fwd_valid && fft_fwd_addr[0]) begin
-      pend_stream_q <= fwd_stream;
-      pend_word_q   <= fft_fwd_addr[BEAT_W-1:1];
-      pend_data_q   <= {fft_fwd_data, fwd_even_q};
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pend_valid_q     <= 1'b0;
-      complete_q       <= {STREAMS{1'b0}};
-      written_stream_q <= {STREAM_W{1'b0}};
-      written_count_q  <= {(QUAD_ADDR_W + 1) {1'b0}};
-    end else begin
-      if (fft_fwd_valid && fft_fwd_addr[0]) begin
-        pend_valid_q <= 1'b1;
-      end else if (write_now) begin
-        pend_valid_q <= 1'b0;
-      end
-
-      if (write_now) begin
-        written_stream_q <= pend_stream_q;
-        written_count_q  <= {1'b0, pend_word_q} + 1'b1;
-        if (pend_word_q == LAST_QUAD) begin
-          complete_q[pend_stream_q] <= 1'b1;
-        end
-      end else if (fwd_push && (written_stream_q == fwd_push_stream)) begin
-        written_count_q <= {(QUAD_ADDR_W + 1) {1'b0}};
-      end
-      if (fwd_push) begin
-        complete_q[fwd_push_stream] <= 1'b0;
-      end
-    end
-  end
-
-  // pass sequencing, one position every 2 cycles behind the writer
-  reg pass_busy_q;
-  reg pass_gap_q;
-  reg [POS_W-1:0] pass_pos_q;
-  reg [PFD_NU-1:0] pass_users_q;
-  reg [PFD_NA-1:0] pass_ants_q;
-  reg [PFD_NU-1:0] pass_fb_q;
-  reg pass_eslot_q;
-
-  wire [STREAMS-1:0] needed = {pass_fb_q, pass_ants_q};
-  wire [QUAD_ADDR_W-1:0] pass_word = pass_pos_q[POS_W-1:2];
-  wire new_word = (pass_pos_q[1:0] == 2'd0);
-  reg [STREAMS-1:0] stream_ready;
-  integer stream;
-
-  always @* begin
-    for (stream = 0; stream < STREAMS; stream = stream + 1) begin
-      stream_ready[stream] = complete_q[stream] ||
-          ((written_stream_q == stream[STREAM_W-1:0]) && (written_count_q > {1'b0, pass_word}));
-    end
-  end
-
-  wire guard_ok = !new_word || ((needed & ~stream_ready) == {STREAMS{1'b0}});
-  wire pass_issue = pass_busy_q && !pass_gap_q && guard_ok;
-  assign pass_word_read = pass_issue && new_word;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pass_busy_q  <= 1'b0;
-      pass_gap_q   <= 1'b0;
-      pass_pos_q   <= {POS_W{1'b0}};
-      pass_users_q <= {PFD_NU{1'b0}};
-      pass_ants_q  <= {PFD_NA{1'b0}};
-      pass_fb_q    <= {PFD_NU{1'b0}};
-      pass_eslot_q <= 1'b0;
-    end else begin
-      if (pass_start) begin
-        pass_busy_q  <= 1'b1;
-        pass_gap_q   <= 1'b0;
-        pass_pos_q   <= {POS_W{1'b0}};
-        pass_users_q <= pass_users;
-        pass_ants_q  <= pass_ants;
-        pass_fb_q    <= pass_fb;
-        pass_eslot_q <= pass_eslot;
-      end else begin
-        pass_gap_q <= pass_issue;
-        if (pass_issue) begin
-          pass_pos_q <= pass_pos_q + 1'b1;
-          if (pass_pos_q == LAST_POS) begin
-            pass_busy_q <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  // R and Vbar buffers, one per antenna and per user
-  wire [ QUAD_W-1:0] quad_rdata[0:STREAMS-1];
-  wire [STREAMS-1:0] quad_perr;
-
-  genvar index;
-  generate
-    for (index = 0; index < STREAMS; index = index + 1) begin : g_stream
-      localparam [STREAM_W-1:0] STREAM_ID = index;
-      wire stream_write = write_now && (pend_stream_q == STREAM_ID);
-      wire stream_read = pass_word_read && needed[index];
-
-      pfd_ram_sp #(
-          .DEPTH(QUAD_DEPTH),
-          .WIDTH(QUAD_W)
-      ) u_ram (
-          .clk  (clk),
-          .rst_n(rst_n),
-          .en   (stream_write || stream_read),
-          .we   (stream_write),
-          .addr (stream_write ? pend_word_q : pass_word),
-          .wdata(pend_data_q),
-          .rdata(quad_rdata[index]),
-          .perr (quad_perr[index])
-      );
-    end
-  endgenerate
-
-  // pass output, registered from the RAM outputs
-  reg pass_s1;
-  reg [POS_W-1:0] pass_pos_s1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pass_s1     <= 1'b0;
-      pass_pos_s1 <= {POS_W{1'b0}};
-    end else begin
-      pass_s1 <= pass_issue;
-      if (pass_issue) begin
-        pass_pos_s1 <= pass_pos_q;
-      end
-    end
-  end
-
-  reg [PFD_H_BUS_W-1:0] h_masked;
-  reg [PFD_R_BUS_W-1:0] r_selected;
-  reg [PFD_VBAR_BUS_W-1:0] vbar_selected;
-  integer user;
-  integer ant;
-
-  always @* begin
-    for (user = 0; user < PFD_NU; user = user + 1) begin
-      for (ant = 0; ant < PFD_NA; ant = ant + 1) begin
-        h_masked[(user*PFD_NA+ant)*EST_DATA_W+:EST_DATA_W] =
-            (pass_users_q[user] && pass_ants_q[ant]) ?
-            est_rd_h[(user*PFD_NA+ant)*EST_DATA_W+:EST_DATA_W] : {EST_DATA_W{1'b0}};
-      end
-      vbar_selected[user*SAMPLE_W+:SAMPLE_W] = pass_fb_q[user] ?
-          quad_rdata[PFD_NA+user][pass_pos_s1[1:0]*SAMPLE_W+:SAMPLE_W] : {SAMPLE_W{1'b0}};
-    end
-    for (ant = 0; ant < PFD_NA; ant = ant + 1) begin
-      r_selected[ant*SAMPLE_W+:SAMPLE_W] = pass_ants_q[ant] ?
-          quad_rdata[ant][pass_pos_s1[1:0]*SAMPLE_W+:SAMPLE_W] : {SAMPLE_W{1'b0}};
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sch_pass_valid <= 1'b0;
-      sch_pass_pos   <= {POS_W{1'b0}};
-      sch_pass_first <= 1'b0;
-      sch_pass_last  <= 1'b0;
-    end else begin
-      sch_pass_valid <= pass_s1;
-      if (pass_s1) begin
-        sch_pass_pos   <= pass_pos_s1;
-        sch_pass_first <= (pass_pos_s1 == {POS_W{1'b0}});
-        sch_pass_last  <= (pass_pos_s1 == LAST_POS);
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pass_s1) begin
-      sch_pass_h    <= h_masked;
-      sch_pass_r    <= r_selected;
-      sch_pass_vbar <= vbar_selected;
-    end
-  end
-
-  // combiner output, two positions of every user a word
-  reg [PFD_Y_BUS_W-1:0] y_even_q;
-  reg [Y_WORD_W-1:0] y_word;
-
-  always @* begin
-    for (user = 0; user < PFD_NU; user = user + 1) begin
-      y_word[user*PFD_YPAIR_W+:PFD_YPAIR_W] = {
-        ic_y_data[user*Y_SAMPLE_W+:Y_SAMPLE_W], y_even_q[user*Y_SAMPLE_W+:Y_SAMPLE_W]
-      };
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ic_y_valid && !ic_y_pos[0]) begin
-      y_even_q <= ic_y_data;
-    end
-  end
-
-  wire y_write = ic_y_valid && ic_y_pos[0];
-  wire stream_beat = y_write && (ic_y_pos != LAST_POS);
-  wire stream_last = y_write && (ic_y_pos == LAST_POS);
-
-  // inverse input from the buffer; a last beat waits until the engine has taken the previous shift
-  reg read_busy_q;
-  reg [BEAT_W-1:0] read_addr_q;
-  reg [USER_W-1:0] read_user_q;
-  reg read_s1;
-  reg read_last_s1;
-  reg hold_q;
-  reg [1:0] out_count_q;
-  reg out_started_q;
-  reg [USER_W-1:0] out_user_q[0:1];
-
-  wire last_ok = (out_count_q == 2'd0) || ((out_count_q == 2'd1) && out_started_q);
-  wire read_issue = read_busy_q && ((read_addr_q != LAST_BEAT) || last_ok);
-  wire [Y_WORD_W-1:0] y_rdata;
+  wire [USER_W-1:0] out_user;
+  wire spectra_perr;
   wire y_perr;
+  wire soft_perr;
 
-  pfd_ram_sp #(
-      .DEPTH(Y_DEPTH),
-      .WIDTH(Y_WORD_W)
-  ) u_y_ram (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (y_write || read_issue),
-      .we   (y_write),
-      .addr (y_write ? ic_y_pos[POS_W-1:1] : read_addr_q),
-      .wdata(y_word),
-      .rdata(y_rdata),
-      .perr (y_perr)
+  // R and Vbar, written by the forward engine and read by the pass
+  pfd_sch_spectra u_spectra (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .fwd_push       (fwd_push),
+      .fwd_push_stream(fwd_push_stream),
+      .fft_fwd_valid  (fft_fwd_valid),
+      .fft_fwd_addr   (fft_fwd_addr),
+      .fft_fwd_data   (fft_fwd_data),
+      .fft_fwd_last   (fft_fwd_last),
+      .r_complete     (r_complete),
+      .pass_start     (pass_start),
+      .pass_users     (pass_users),
+      .pass_ants      (pass_ants),
+      .pass_fb        (pass_fb),
+      .pass_eslot     (pass_eslot),
+      .pass_busy      (pass_busy),
+      .est_rd_en      (est_rd_en),
+      .est_rd_slot    (est_rd_slot),
+      .est_rd_addr    (est_rd_addr),
+      .est_rd_h       (est_rd_h),
+      .sch_pass_valid (sch_pass_valid),
+      .sch_pass_pos   (sch_pass_pos),
+      .sch_pass_first (sch_pass_first),
+      .sch_pass_last  (sch_pass_last),
+      .sch_pass_h     (sch_pass_h),
+      .sch_pass_r     (sch_pass_r),
+      .sch_pass_vbar  (sch_pass_vbar),
+      .perr           (spectra_perr)
   );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_busy_q  <= 1'b0;
-      read_addr_q  <= {BEAT_W{1'b0}};
-      read_user_q  <= {USER_W{1'b0}};
-      read_s1      <= 1'b0;
-      read_last_s1 <= 1'b0;
-    end else begin
-      if (inv_read_start) begin
-        read_busy_q <= 1'b1;
-        read_addr_q <= {BEAT_W{1'b0}};
-        read_user_q <= inv_read_user;
-      end else if (read_issue) begin
-        read_addr_q <= read_addr_q + 1'b1;
-        if (read_addr_q == LAST_BEAT) begin
-          read_busy_q <= 1'b0;
-        end
-      end
-      read_s1      <= read_issue;
-      read_last_s1 <= read_issue && (read_addr_q == LAST_BEAT);
-    end
-  end
+  // Y, written by the combiner and read into the inverse engine
+  pfd_sch_ybuf u_ybuf (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ic_y_valid      (ic_y_valid),
+      .ic_y_pos        (ic_y_pos),
+      .ic_y_data       (ic_y_data),
+      .inv_stream_user (inv_stream_user),
+      .inv_hold        (inv_hold),
+      .inv_hold_release(inv_hold_release),
+      .inv_read_start  (inv_read_start),
+      .inv_read_user   (inv_read_user),
+      .inv_read_busy   (inv_read_busy),
+      .inv_last_ok     (inv_last_ok),
+      .sh_bus          (sh_bus),
+      .sch_inv_valid   (sch_inv_valid),
+      .sch_inv_data    (sch_inv_data),
+      .sch_inv_last    (sch_inv_last),
+      .sch_inv_sh      (sch_inv_sh),
+      .fft_inv_valid   (fft_inv_valid),
+      .fft_inv_addr    (fft_inv_addr),
+      .fft_inv_last    (fft_inv_last),
+      .out_user        (out_user),
+      .perr            (y_perr)
+  );
 
-  wire [USER_W-1:0] last_user = read_s1 ? read_user_q : inv_stream_user;
-  wire send_last = (read_s1 && read_last_s1) || inv_hold_release;
+  // time-domain soft symbols, written by the gather and read by the time pass
+  pfd_sch_soft u_soft (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .q0_bus          (q0_bus),
+      .sh_bus          (sh_bus),
+      .fb              (fb),
+      .fft_inv_valid   (fft_inv_valid),
+      .fft_inv_addr    (fft_inv_addr),
+      .fft_inv_data    (fft_inv_data),
+      .fft_inv_last    (fft_inv_last),
+      .out_user        (out_user),
+      .sch_tz_valid    (sch_tz_valid),
+      .sch_tz_addr     (sch_tz_addr),
+      .sch_tz_user     (sch_tz_user),
+      .sch_tz_z        (sch_tz_z),
+      .sch_tz_vbar     (sch_tz_vbar),
+      .sch_tz_q0       (sch_tz_q0),
+      .sch_tz_sh       (sch_tz_sh),
+      .sch_tz_last     (sch_tz_last),
+      .ilv_gather_valid(ilv_gather_valid),
+      .ilv_gather_addr (ilv_gather_addr),
+      .ilv_gather_data (ilv_gather_data),
+      .gather_user     (gather_user),
+      .perr            (soft_perr)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sch_inv_valid <= 1'b0;
-      sch_inv_last  <= 1'b0;
-      sch_inv_sh    <= {PFD_SHIFT_W{1'b0}};
-      hold_q        <= 1'b0;
-    end else begin
-      sch_inv_valid <= stream_beat || read_s1 || inv_hold_release;
-      sch_inv_last  <= send_last;
-      if (stream_last) begin
-        hold_q <= 1'b1;
-      end else if (inv_hold_release) begin
-        hold_q <= 1'b0;
-      end
-      if (send_last) begin
-        sch_inv_sh <= sh_bus[last_user*PFD_SHIFT_W+:PFD_SHIFT_W];
-      end
-    end
-  end
-
-  // users of the transforms whose output is pending, oldest first
-  wire out_pop = fft_inv_valid && fft_inv_last;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_count_q   <= 2'd0;
-      out_started_q <= 1'b0;
-      out_user_q[0] <= {USER_W{1'b0}};
-      out_user_q[1] <= {USER_W{1'b0}};
-    end else begin
-      if (out_pop) begin
-        out_started_q <= 1'b0;
-      end else if (fft_inv_valid && (fft_inv_addr == {BEAT_W{1'b0}})) begin
-        out_started_q <= 1'b1;
-      end
-      if (send_last && out_pop) begin
-        out_user_q[0] <= (out_count_q == 2'd2) ? out_user_q[1] : last_user;
-        out_user_q[1] <= last_user;
-      end else if (send_last) begin
-        out_user_q[out_count_q[0]] <= last_user;
-        out_count_q <= out_count_q + 1'b1;
-      end else if (out_pop) begin
-        out_user_q[0] <= out_user_q[1];
-        out_count_q   <= out_count_q - 1'b1;
-      end
-    end
-  end
-
-  wire [USER_W-1:0] out_user = out_user_q[0];
-
-  always @(posedge clk) begin
-    if (y_write) begin
-      sch_inv_data <= y_word[inv_stream_user*PFD_YPAIR_W+:PFD_YPAIR_W];
-    end else if (read_s1) begin
-      sch_inv_data <= y_rdata[read_user_q*PFD_YPAIR_W+:PFD_YPAIR_W];
-    end
-  end
-
-  // time pass: previous soft symbols read beside each inverse output beat
-  reg tz_s1;
-  reg tz_read_s1;
-  reg tz_last_s1;
-  reg [BEAT_W-1:0] tz_addr_s1;
-  reg [USER_W-1:0] tz_user_s1;
-  reg [PFD_PAIR_W-1:0] tz_z_s1;
-  reg [PFD_PAIR_W-1:0] gather_even_q;
-
-  wire tz_read = fft_inv_valid && fb[out_user];
-  wire gather_write = ilv_gather_valid && ilv_gather_addr[0];
-  wire [2*PFD_PAIR_W-1:0] soft_rdata[0:PFD_NU-1];
-  wire [PFD_NU-1:0] soft_perr;
-
-  generate
-    for (index = 0; index < PFD_NU; index = index + 1) begin : g_soft
-      localparam [USER_W-1:0] USER_ID = index;
-      wire soft_write = gather_write && (gather_user == USER_ID);
-      wire soft_read = tz_read && (out_user == USER_ID);
-
-      pfd_ram_sp #(
-          .DEPTH(PFD_N / 4),
-          .WIDTH(2 * PFD_PAIR_W)
-      ) u_ram (
-          .clk  (clk),
-          .rst_n(rst_n),
-          .en   (soft_write || soft_read),
-          .we   (soft_write),
-          .addr (soft_write ? ilv_gather_addr[BEAT_W-1:1] : fft_inv_addr[BEAT_W-1:1]),
-          .wdata({ilv_gather_data, gather_even_q}),
-          .rdata(soft_rdata[index]),
-          .perr (soft_perr[index])
-      );
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    if (ilv_gather_valid && !ilv_gather_addr[0]) begin
-      gather_even_q <= ilv_gather_data;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tz_s1      <= 1'b0;
-      tz_read_s1 <= 1'b0;
-      tz_last_s1 <= 1'b0;
-      tz_addr_s1 <= {BEAT_W{1'b0}};
-      tz_user_s1 <= {USER_W{1'b0}};
-    end else begin
-      tz_s1      <= fft_inv_valid;
-      tz_read_s1 <= tz_read;
-      tz_last_s1 <= fft_inv_valid && fft_inv_last;
-      if (fft_inv_valid) begin
-        tz_addr_s1 <= fft_inv_addr;
-        tz_user_s1 <= out_user;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (fft_inv_valid) begin
-      tz_z_s1 <= fft_inv_data;
-    end
-  end
-
-  wire [2*PFD_PAIR_W-1:0] soft_word = soft_rdata[tz_user_s1];
-  wire [PFD_PAIR_W-1:0] soft_pair = tz_addr_s1[0] ? soft_word[2*PFD_PAIR_W-1:PFD_PAIR_W] :
-      soft_word[PFD_PAIR_W-1:0];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sch_tz_valid <= 1'b0;
-      sch_tz_last  <= 1'b0;
-      sch_tz_addr  <= {BEAT_W{1'b0}};
-      sch_tz_user  <= {USER_W{1'b0}};
-    end else begin
-      sch_tz_valid <= tz_s1;
-      sch_tz_last  <= tz_last_s1;
-      if (tz_s1) begin
-        sch_tz_addr <= tz_addr_s1;
-        sch_tz_user <= tz_user_s1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (tz_s1) begin
-      sch_tz_z    <= tz_z_s1;
-      sch_tz_vbar <= tz_read_s1 ? soft_pair : {PFD_PAIR_W{1'b0}};
-      sch_tz_q0   <= q0_bus[tz_user_s1*PFD_GAIN_W+:PFD_GAIN_W];
-      sch_tz_sh   <= sh_bus[tz_user_s1*PFD_SHIFT_W+:PFD_SHIFT_W];
-    end
-  end
-
-  assign r_complete = complete_q[PFD_NA-1:0];
-  assign pass_busy = pass_busy_q;
-  assign est_rd_en = pass_issue;
-  assign est_rd_slot = pass_eslot_q;
-  assign est_rd_addr = pass_pos_q;
-  assign inv_hold = hold_q;
-  assign inv_read_busy = read_busy_q;
-  assign inv_last_ok = last_ok;
-  assign perr = (|quad_perr) || y_perr || (|soft_perr);
-
-  // the queue never fills: at most two transforms are in flight
-  wire unused_queue = fwd_queue_ready || fwd_queue_valid || (|fwd_queue_count);
+  assign perr = spectra_perr || y_perr || soft_perr;
 
 endmodule
