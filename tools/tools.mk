@@ -60,3 +60,14 @@ check-tools:
 	@for tool in $(CHECKED_TOOLS); do \
 		command -v $$tool >/dev/null 2>&1 || { echo "check-tools: $$tool is not installed" >&2; exit 1; }; \
 	done
+
+# equivalence of module EQUIV_TOP in the tree EQUIV_CANDIDATE with the same module in EQUIV_GOLDEN
+# (this tree by default), from reset on; the last line says proved, differs or undecided
+EQUIV_GOLDEN ?= .
+EQUIV_WALL ?= 1800
+
+.PHONY: equiv
+equiv:
+	@test -n "$(EQUIV_TOP)" && test -n "$(EQUIV_CANDIDATE)" && test -n "$(EQUIV_DIR)" || \
+		{ echo "undecided: equiv needs EQUIV_TOP, EQUIV_CANDIDATE and EQUIV_DIR"; exit 2; }
+	@EQUIV_WALL=$(EQUIV_WALL) tools/equiv.sh $(EQUIV_GOLDEN) $(EQUIV_CANDIDATE) $(EQUIV_TOP) $(EQUIV_DIR)
