@@ -145,6 +145,16 @@ word bits   field
             when the job bound no input
 ==== ====== ==========================================================================
 
+Word 3 equals ``c_retire - c_last``, saturating at ``2^32 - 1``. ``c_last`` is the cycle in which
+the last input beat of the job is accepted (``tvalid`` and ``tready`` high at the rising edge of
+``clk``) on any of the ports that the job binds, which are its antennas and the estimates port.
+``c_retire`` is the cycle in which ``sch_retire_valid`` is high for the job. The input beats of a
+job on a port are those of the block that the port captured for it, from its start beat to the beat
+that ends the capture: the beat with ``tlast``, or the last beat of the expected length when it
+carries no ``tlast``, or the beat before a start beat that cuts the block short. Beats discarded
+after the capture has ended are not counted. A job that bound no input, because it is INVALID or
+because every port saw a newer block first, reports zero.
+
 ====== ========= ============================================================
 code   name      meaning
 ====== ========= ============================================================

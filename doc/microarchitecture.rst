@@ -156,6 +156,11 @@ fft_rx_done              out   1            pulse, every framer has finished the
 fft_rx_slot              out   1            its slot
 fft_rx_code              out   4            OK, MALFORMED or MISSING (worst over the antennas)
 fft_rx_shift             out   4            input shift ``s`` of the job
+fft_rx_age               out   32           cycles from the acceptance of the job's last
+                                            antenna beat at its port to this cycle
+                                            (saturating)
+fft_rx_captured          out   1            some antenna captured a block for the job, so
+                                            ``fft_rx_age`` holds
 sch_fwd_start            in    1            pulse, start a forward transform
 sch_fwd_src              in    1            0 sample slot, 1 soft-symbol stream
 sch_fwd_slot             in    1            sample slot (source 0)
@@ -240,6 +245,14 @@ reported by ``fft_rx_done`` stays held until it is released, whatever its code. 
 is high 5 cycles after the port takes the beat that finishes the last antenna of the job. Its code
 is MALFORMED if any antenna's block had the wrong length, else MISSING if any antenna saw a newer
 block, else OK.
+
+Beside each skid buffer, ``pfd_skid_age`` keeps the age of the beats it holds, counted from the
+port's handshake, so a framer knows how long ago the port accepted the beat it looks at. A framer
+that finishes a job reports the age of the block's last captured beat: the beat it takes with the
+finish, or, when a start beat cuts the block short, the latest beat it took before. The binder keeps,
+per announced job, the smallest age reported by its antennas and ages it every cycle, so
+``fft_rx_age`` counts from the acceptance of the job's last antenna beat whatever the framers'
+latency.
 
 ====================================== ===================== =====================
 resource                               forward engine        inverse engine
@@ -630,11 +643,14 @@ MALFORMED if either port saw a wrong length, else MISSING if either saw a newer 
 job whose reception failed releases its sample slot at once and retires with that code. An INVALID
 job retires as soon as every job ahead of it has retired, with zero fields.
 
-The cycle count of a job is reset by each of its two reception reports and counts every cycle
-after, saturating, so the later report starts it. It is set so that it equals the number of cycles
-from the last input beat to the ``sch_retire_valid`` pulse, for ``fft_rx_done`` 5 cycles after the
-last antenna beat. The sample slot is released when every active antenna's spectrum is in ``R``,
-and the estimate slot when the job retires.
+The cycle count of a job (status word 3) runs from the cycle in which a port accepted the job's last
+input beat to the cycle of its ``sch_retire_valid`` pulse, as the interface specification defines
+it. No latency of the framers enters it. Each reception report carries the age of its last beat,
+counted from the port's handshake (``fft_rx_age`` for the antennas, and the same from the estimates
+framer's own skid buffer), and the job keeps the smaller of the two and ages it every cycle,
+saturating. The retirement register adds the cycle between the retirement and its pulse. A job for
+which no port captured a block reports zero. The sample slot is released when every active
+antenna's spectrum is in ``R``, and the estimate slot when the job retires.
 
 Buffers
 """""""

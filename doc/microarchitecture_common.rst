@@ -1,7 +1,7 @@
 Common leaf modules
 ===================
 
-The units share six leaf modules under ``rtl/common``, listed in ``rtl/common.f``. Every RAM of the
+The units share the leaf modules under ``rtl/common``, listed in ``rtl/common.f``. Every RAM of the
 design sits behind one of the two RAM wrappers, and every asynchronous reset behind the reset
 synchronizer. Each module with a handshake or an invariant has a bound checker in ``dv/checkers``
 (``dv/checkers/common_checkers.f``), which a testbench adds to its file list.
@@ -147,6 +147,17 @@ out_valid   out  1         output word offered
 out_ready   in   1         output word taken
 out_data    out  ``WIDTH`` output word, held while stalled
 =========== ==== ========= ==========================
+
+Beat ages
+---------
+
+``pfd_skid_age`` sits beside a skid buffer and follows its occupancy from the two handshakes
+(``push`` on the input side, ``pop`` on the output side). ``head_age`` is the number of cycles since
+the input side accepted the word now offered at the output, saturating at ``2^AGE_W - 1``. A framer
+uses it to date the beats it takes by the port's own handshake. ``pfd_age_min`` takes ``COUNT``
+ages with valid flags and returns the smallest valid one plus one cycle (saturating), or zero when
+none is valid. It compares every pair at once and selects the winner one-hot, so its depth is one
+comparator beside one incrementer.
 
 FIFO
 ----

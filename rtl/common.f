@@ -5,4 +5,6 @@ rtl/common/pfd_ram_rowmux.v
 rtl/common/pfd_ram_sp.v
 rtl/common/pfd_ram_tp.v
 rtl/common/pfd_skid.v
+rtl/common/pfd_skid_age.v
+rtl/common/pfd_age_min.v
 rtl/common/pfd_fifo.v

@@ -357,7 +357,10 @@ module pfd_sch_estfrm_checker (
     input logic write,
     input logic slot_q,
     input logic rd_en,
-    input logic rd_slot
+    input logic rd_slot,
+    input logic [1:0] age_held,
+    input logic skid_main,
+    input logic skid_second
 );
 
   // a stalled beat stays until it is taken
@@ -373,6 +376,11 @@ module pfd_sch_estfrm_checker (
 
   source_holds :
   assume property (@(posedge clk) disable iff (!rst_n) stalled_q |-> s_axis_est_tvalid);
+
+  // the ages of the port's beats follow the skid buffer's own contents
+  ages_follow_skid :
+  assert property (@(posedge clk) disable iff (!rst_n) age_held == 2'(skid_main) + 2'(skid_second))
+  else $error("%m: %0d beat ages kept for %0d beats held", age_held, skid_main + skid_second);
 
   slot_one_access :
   assert property (@(posedge clk) disable iff (!rst_n) !(write && rd_en && (slot_q == rd_slot)))
@@ -487,5 +495,8 @@ bind pfd_sch_estfrm pfd_sch_estfrm_checker u_estfrm_checker (
     .write            (write),
     .slot_q           (slot_q),
     .rd_en            (rd_en),
-    .rd_slot          (rd_slot)
+    .rd_slot          (rd_slot),
+    .age_held         (u_skid_age.held_q),
+    .skid_main        (u_skid.main_valid_q),
+    .skid_second      (u_skid.skid_valid_q)
 );

@@ -31,6 +31,8 @@ module pfd_fft (
     fft_rx_slot,
     fft_rx_code,
     fft_rx_shift,
+    fft_rx_age,
+    fft_rx_captured,
     sch_fwd_start,
     sch_fwd_src,
     sch_fwd_slot,
@@ -68,6 +70,7 @@ module pfd_fft (
   localparam integer BEAT_W = PFD_LOG2N - 1;
   localparam integer CODE_W = 2;
   localparam integer PEAK_W = PFD_SAMPLE_W;
+  localparam integer AGE_W = 32;
   localparam integer WORD_W = 2 * SAMPLE_W;
   localparam integer ADDR_W = PFD_LOG2N - 2;
 
@@ -103,6 +106,8 @@ module pfd_fft (
   output wire fft_rx_slot;
   output wire [STATUS_W-1:0] fft_rx_code;
   output wire [IN_SHIFT_W-1:0] fft_rx_shift;
+  output wire [AGE_W-1:0] fft_rx_age;
+  output wire fft_rx_captured;
   input wire sch_fwd_start;
   input wire sch_fwd_src;
   input wire sch_fwd_slot;
@@ -143,6 +148,7 @@ module pfd_fft (
   wire [            PORTS-1:0] beat_valid;
   wire [            PORTS-1:0] beat_ready;
   wire [  PORTS*BEAT_BITS-1:0] beat;
+  wire [      PORTS*AGE_W-1:0] beat_age;
 
   assign port_tvalid = {
     s_axis_ant3_tvalid, s_axis_ant2_tvalid, s_axis_ant1_tvalid, s_axis_ant0_tvalid
@@ -176,6 +182,16 @@ module pfd_fft (
           .out_ready(beat_ready[port]),
           .out_data (beat[port*BEAT_BITS+:BEAT_BITS])
       );
+
+      pfd_skid_age #(
+          .AGE_W(AGE_W)
+      ) u_skid_age (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .push    (port_tvalid[port] && port_tready[port]),
+          .pop     (beat_valid[port] && beat_ready[port]),
+          .head_age(beat_age[port*AGE_W+:AGE_W])
+      );
     end
   endgenerate
 
@@ -188,6 +204,7 @@ module pfd_fft (
   wire [            PORTS-1:0] framer_done;
   wire [     PORTS*CODE_W-1:0] framer_code;
   wire [     PORTS*PEAK_W-1:0] framer_peak;
+  wire [      PORTS*AGE_W-1:0] framer_age;
 
   pfd_fft_binder u_binder (
       .clk          (clk),
@@ -202,6 +219,7 @@ module pfd_fft (
       .done         (framer_done),
       .done_code    (framer_code),
       .done_peak    (framer_peak),
+      .done_age     (framer_age),
       .job_valid    (job_valid),
       .job_block    (job_block),
       .job_prefix   (job_prefix),
@@ -210,7 +228,9 @@ module pfd_fft (
       .rx_done      (fft_rx_done),
       .rx_slot      (fft_rx_slot),
       .rx_code      (fft_rx_code),
-      .rx_shift     (fft_rx_shift)
+      .rx_shift     (fft_rx_shift),
+      .rx_age       (fft_rx_age),
+      .rx_captured  (fft_rx_captured)
   );
 
   // framers
@@ -231,6 +251,7 @@ module pfd_fft (
           .s_tdata      (beat[port*BEAT_BITS+PFD_TUSER_W+1+:SAMPLE_W]),
           .s_tuser      (beat[port*BEAT_BITS+1+:PFD_TUSER_W]),
           .s_tlast      (beat[port*BEAT_BITS]),
+          .s_age        (beat_age[port*AGE_W+:AGE_W]),
           .job_valid    (job_valid[port]),
           .job_block    (job_block[port*PFD_BLOCK_W+:PFD_BLOCK_W]),
           .job_prefix   (job_prefix[port*PREFIX_W+:PREFIX_W]),
@@ -239,6 +260,7 @@ module pfd_fft (
           .done         (framer_done[port]),
           .done_code    (framer_code[port*CODE_W+:CODE_W]),
           .done_peak    (framer_peak[port*PEAK_W+:PEAK_W]),
+          .done_age     (framer_age[port*AGE_W+:AGE_W]),
           .write_valid  (write_valid[port]),
           .write_slot   (write_slot[port]),
           .write_half   (write_half[port]),

@@ -11,6 +11,7 @@ module pfd_fft_binder (
     done,
     done_code,
     done_peak,
+    done_age,
     job_valid,
     job_block,
     job_prefix,
@@ -19,7 +20,9 @@ module pfd_fft_binder (
     rx_done,
     rx_slot,
     rx_code,
-    rx_shift
+    rx_shift,
+    rx_age,
+    rx_captured
 );
 
   `include "pfd_defs.vh"
@@ -31,6 +34,7 @@ module pfd_fft_binder (
   localparam integer STATUS_W = 4;
   localparam integer IN_SHIFT_W = 4;
   localparam integer JOBS = 2;
+  localparam integer AGE_W = 32;
   localparam [CODE_W-1:0] CODE_MALFORMED = 2'd1;
   localparam [CODE_W-1:0] CODE_MISSING = 2'd2;
 
@@ -46,6 +50,7 @@ module pfd_fft_binder (
   input wire [PORTS-1:0] done;
   input wire [PORTS*CODE_W-1:0] done_code;
   input wire [PORTS*PEAK_W-1:0] done_peak;
+  input wire [PORTS*AGE_W-1:0] done_age;
   output wire [PORTS-1:0] job_valid;
   output wire [PORTS*PFD_BLOCK_W-1:0] job_block;
   output wire [PORTS*PREFIX_W-1:0] job_prefix;
@@ -55,6 +60,15 @@ module pfd_fft_binder (
   output reg rx_slot;
   output reg [STATUS_W-1:0] rx_code;
   output reg [IN_SHIFT_W-1:0] rx_shift;
+  output reg [AGE_W-1:0] rx_age;
+  output reg rx_captured;
+
+  function [AGE_W-1:0] older;
+    input [AGE_W-1:0] age;
+    begin
+      older = (&age) ? age : age + 1'b1;
+    end
+  endfunction
 
   // announced jobs, oldest at the head
   reg  [        JOBS-1:0] entry_valid;
@@ -65,6 +79,8 @@ module pfd_fft_binder (
   reg  [       PORTS-1:0] entry_malformed[0:JOBS-1];
   reg  [       PORTS-1:0] entry_missing  [0:JOBS-1];
   reg  [PORTS*PEAK_W-1:0] entry_peak     [0:JOBS-1];
+  reg  [       AGE_W-1:0] entry_age      [0:JOBS-1];
+  reg  [        JOBS-1:0] entry_captured;
   reg                     head;
   reg                     tail;
   reg  [             1:0] slot_pending   [     0:1];
@@ -161,6 +177,48 @@ module pfd_fft_binder (
     end
   end
 
+  // age of each job's latest last beat over the antennas that captured a block for it
+  wire [AGE_W-1:0] age_next      [0:JOBS-1];
+  wire [ JOBS-1:0] captured_next;
+
+  genvar job;
+  generate
+    for (job = 0; job < JOBS; job = job + 1) begin : g_age
+      wire [PORTS-1:0] report;
+
+      for (port = 0; port < PORTS; port = port + 1) begin : g_report
+        assign report[port] = done[port] && (serve_head[port] == (head == job)) &&
+            (done_code[port*CODE_W+:CODE_W] != CODE_MISSING);
+      end
+
+      pfd_age_min #(
+          .COUNT(PORTS + 1),
+          .AGE_W(AGE_W)
+      ) u_age_min (
+          .valid   ({entry_captured[job], report}),
+          .age     ({entry_age[job], done_age}),
+          .any     (captured_next[job]),
+          .next_age(age_next[job])
+      );
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_age[0]   <= {AGE_W{1'b0}};
+      entry_age[1]   <= {AGE_W{1'b0}};
+      entry_captured <= {JOBS{1'b0}};
+    end else begin
+      for (index = 0; index < JOBS; index = index + 1) begin
+        entry_age[index] <= age_next[index];
+      end
+      entry_captured <= captured_next;
+      if (bind_valid) begin
+        entry_captured[tail] <= 1'b0;
+      end
+    end
+  end
+
   // slots hold a reported job until pfd_sch releases them
   wire pop_slot = entry_slot[head];
 
@@ -183,6 +241,10 @@ module pfd_fft_binder (
   reg                     report_malformed;
   reg                     report_missing;
   reg  [PORTS*PEAK_W-1:0] report_peaks;
+  reg  [       AGE_W-1:0] report_age;
+  reg                     report_captured;
+  reg  [       AGE_W-1:0] peak_age;
+  reg                     peak_captured;
   reg                     peak_valid;
   reg                     peak_slot;
   reg  [    STATUS_W-1:0] peak_code;
@@ -227,23 +289,35 @@ module pfd_fft_binder (
       rx_slot          <= 1'b0;
       rx_code          <= {STATUS_W{1'b0}};
       rx_shift         <= {IN_SHIFT_W{1'b0}};
+      report_age       <= {AGE_W{1'b0}};
+      report_captured  <= 1'b0;
+      peak_age         <= {AGE_W{1'b0}};
+      peak_captured    <= 1'b0;
+      rx_age           <= {AGE_W{1'b0}};
+      rx_captured      <= 1'b0;
     end else begin
       report_valid <= head_complete;
       report_slot <= pop_slot;
       report_malformed <= |entry_malformed[head];
       report_missing <= |entry_missing[head];
       report_peaks <= entry_peak[head];
+      report_age <= older(entry_age[head]);
+      report_captured <= entry_captured[head];
 
       peak_valid <= report_valid;
       peak_slot <= report_slot;
       peak_code        <= report_malformed ? PFD_ST_MALFORMED[STATUS_W-1:0] :
           report_missing ? PFD_ST_MISSING[STATUS_W-1:0] : PFD_ST_OK[STATUS_W-1:0];
       peak_max <= (pair_max_0 > pair_max_1) ? pair_max_0 : pair_max_1;
+      peak_age <= older(report_age);
+      peak_captured <= report_captured;
 
       rx_done <= peak_valid;
       rx_slot <= peak_slot;
       rx_code <= peak_code;
       rx_shift <= shift_of_peak;
+      rx_age <= older(peak_age);
+      rx_captured <= peak_captured;
     end
   end
 

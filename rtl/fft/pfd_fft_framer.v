@@ -7,6 +7,7 @@ module pfd_fft_framer (
     s_tdata,
     s_tuser,
     s_tlast,
+    s_age,
     job_valid,
     job_block,
     job_prefix,
@@ -15,6 +16,7 @@ module pfd_fft_framer (
     done,
     done_code,
     done_peak,
+    done_age,
     write_valid,
     write_slot,
     write_half,
@@ -30,6 +32,7 @@ module pfd_fft_framer (
   localparam integer BEAT_COUNT_W = 11;
   localparam integer WORD_ADDR_W = PFD_LOG2N - 2;
   localparam integer CODE_W = 2;
+  localparam integer AGE_W = 32;
   localparam [CODE_W-1:0] CODE_OK = 2'd0;
   localparam [CODE_W-1:0] CODE_MALFORMED = 2'd1;
   localparam [CODE_W-1:0] CODE_MISSING = 2'd2;
@@ -42,6 +45,7 @@ module pfd_fft_framer (
   input wire [SAMPLE_W-1:0] s_tdata;
   input wire [PFD_TUSER_W-1:0] s_tuser;
   input wire s_tlast;
+  input wire [AGE_W-1:0] s_age;
   input wire job_valid;
   input wire [PFD_BLOCK_W-1:0] job_block;
   input wire [PREFIX_W-1:0] job_prefix;
@@ -50,6 +54,7 @@ module pfd_fft_framer (
   output reg done;
   output reg [CODE_W-1:0] done_code;
   output wire [PEAK_W-1:0] done_peak;
+  output wire [AGE_W-1:0] done_age;
   output wire write_valid;
   output wire write_slot;
   output wire write_half;
@@ -174,6 +179,23 @@ module pfd_fft_framer (
       end
     end
   end
+
+  // age of the block's latest captured beat, counted from the port's handshake
+  reg [AGE_W-1:0] last_age;
+  wire capture_take = take_beat && (bind_here || capturing);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_age <= {AGE_W{1'b0}};
+    end else if (capture_take) begin
+      last_age <= (&s_age) ? s_age : s_age + 1'b1;
+    end else if (!(&last_age)) begin
+      last_age <= last_age + 1'b1;
+    end
+  end
+
+  // a capture ends on a beat that it takes, or on a start beat that it leaves on the port
+  assign done_age = (capturing && !start_beat) ? s_age : last_age;
 
   // two samples per word, the even one first
   always @(posedge clk) begin

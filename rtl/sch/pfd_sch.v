@@ -31,6 +31,8 @@ module pfd_sch (
     fft_rx_slot,
     fft_rx_code,
     fft_rx_shift,
+    fft_rx_age,
+    fft_rx_captured,
     sch_fwd_start,
     sch_fwd_src,
     sch_fwd_slot,
@@ -126,6 +128,7 @@ module pfd_sch (
   localparam integer SHIFT_W = 4;
   localparam integer STREAM_W = 4;
   localparam integer LANES = 2;
+  localparam integer AGE_W = 32;
 
   input wire clk;
   input wire rst_n;
@@ -159,6 +162,8 @@ module pfd_sch (
   input wire fft_rx_slot;
   input wire [CODE_W-1:0] fft_rx_code;
   input wire [SHIFT_W-1:0] fft_rx_shift;
+  input wire [AGE_W-1:0] fft_rx_age;
+  input wire fft_rx_captured;
   output wire sch_fwd_start;
   output wire sch_fwd_src;
   output wire sch_fwd_slot;
@@ -253,6 +258,8 @@ module pfd_sch (
   wire est_take_slot;
   wire est_done;
   wire [CODE_W-1:0] est_code;
+  wire [AGE_W-1:0] est_age;
+  wire est_captured;
   wire est_rd_en;
   wire est_rd_slot;
   wire [PFD_LOG2N-1:0] est_rd_addr;
@@ -277,6 +284,8 @@ module pfd_sch (
       .est_take_slot    (est_take_slot),
       .est_done         (est_done),
       .est_code         (est_code),
+      .est_age          (est_age),
+      .est_captured     (est_captured),
       .rd_en            (est_rd_en),
       .rd_slot          (est_rd_slot),
       .rd_addr          (est_rd_addr),
@@ -320,10 +329,14 @@ module pfd_sch (
       .est_take_slot        (est_take_slot),
       .est_done             (est_done),
       .est_code             (est_code),
+      .est_age              (est_age),
+      .est_captured         (est_captured),
       .fft_rx_done          (fft_rx_done),
       .fft_rx_slot          (fft_rx_slot),
       .fft_rx_code          (fft_rx_code),
       .fft_rx_shift         (fft_rx_shift),
+      .fft_rx_age           (fft_rx_age),
+      .fft_rx_captured      (fft_rx_captured),
       .head_valid           (head_valid),
       .head_ready           (head_ready),
       .head_code            (head_code),

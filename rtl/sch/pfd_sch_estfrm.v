@@ -14,6 +14,8 @@ module pfd_sch_estfrm (
     est_take_slot,
     est_done,
     est_code,
+    est_age,
+    est_captured,
     rd_en,
     rd_slot,
     rd_addr,
@@ -31,6 +33,7 @@ module pfd_sch_estfrm (
   localparam integer PAIR_IDX_W = 5;
   localparam integer BEAT_IDX_W = PFD_LOG2N + PAIR_IDX_W;
   localparam integer CODE_W = 4;
+  localparam integer AGE_W = 32;
 
   localparam [CODE_W-1:0] CODE_OK = PFD_ST_OK[CODE_W-1:0];
   localparam [CODE_W-1:0] CODE_MALFORMED = PFD_ST_MALFORMED[CODE_W-1:0];
@@ -53,6 +56,8 @@ module pfd_sch_estfrm (
   output wire est_take_slot;
   output wire est_done;
   output wire [CODE_W-1:0] est_code;
+  output wire [AGE_W-1:0] est_age;
+  output wire est_captured;
   input wire rd_en;
   input wire rd_slot;
   input wire [PFD_LOG2N-1:0] rd_addr;
@@ -114,6 +119,19 @@ module pfd_sch_estfrm (
   wire [PFD_TUSER_W-1:0] in_user = in_beat[DATA_W+:PFD_TUSER_W];
   wire in_last = in_beat[BEAT_W-1];
 
+  // age of the beat on offer, counted from the port's handshake
+  wire [AGE_W-1:0] in_age;
+
+  pfd_skid_age #(
+      .AGE_W(AGE_W)
+  ) u_skid_age (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .push    (s_axis_est_tvalid && s_axis_est_tready),
+      .pop     (in_valid && in_ready),
+      .head_age(in_age)
+  );
+
   // start beat decode
   wire [PFD_BLOCK_W-1:0] beat_block = in_user[PFD_BLOCK_W:1];
   wire [PFD_CHECK_W-1:0] beat_check = in_user[PFD_TUSER_W-1:PFD_BLOCK_W+1];
@@ -173,6 +191,20 @@ module pfd_sch_estfrm (
       end else if (capture_beat) begin
         beat_q <= beat_q + 1'b1;
       end
+    end
+  end
+
+  // age of the block's latest captured beat
+  reg [AGE_W-1:0] last_age_q;
+  wire finish_taken = done_ok || done_long || ended_short || take_short;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_age_q <= {AGE_W{1'b0}};
+    end else if (take || capture_beat) begin
+      last_age_q <= (&in_age) ? in_age : in_age + 1'b1;
+    end else if (!(&last_age_q)) begin
+      last_age_q <= last_age_q + 1'b1;
     end
   end
 
@@ -239,6 +271,8 @@ module pfd_sch_estfrm (
   assign est_take_slot = free_slot;
   assign est_done = finish;
   assign est_code = code;
+  assign est_age = finish_taken ? in_age : last_age_q;
+  assign est_captured = !hold_missing;
   assign rd_h = slot_rdata[read_slot_q];
   assign perr = |slot_perr;
 

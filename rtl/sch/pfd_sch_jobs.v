@@ -16,10 +16,14 @@ module pfd_sch_jobs (
     est_take_slot,
     est_done,
     est_code,
+    est_age,
+    est_captured,
     fft_rx_done,
     fft_rx_slot,
     fft_rx_code,
     fft_rx_shift,
+    fft_rx_age,
+    fft_rx_captured,
     head_valid,
     head_ready,
     head_code,
@@ -57,11 +61,6 @@ module pfd_sch_jobs (
   localparam integer ORDER_DEPTH = PFD_QUEUE_DEPTH;
   localparam integer ORDER_W = 4;
 
-  // the reports follow the last port beat by 5 cycles (fft_rx_done) and 1 cycle (estimates), and
-  // the retirement pulse follows the count by one more
-  localparam [CYCLES_W-1:0] FFT_DONE_CYCLES = 7;
-  localparam [CYCLES_W-1:0] EST_DONE_CYCLES = 3;
-
   localparam [CODE_W-1:0] CODE_OK = PFD_ST_OK[CODE_W-1:0];
   localparam [CODE_W-1:0] CODE_INVALID = PFD_ST_INVALID[CODE_W-1:0];
   localparam [CODE_W-1:0] CODE_MALFORMED = PFD_ST_MALFORMED[CODE_W-1:0];
@@ -84,10 +83,14 @@ module pfd_sch_jobs (
   input wire est_take_slot;
   input wire est_done;
   input wire [CODE_W-1:0] est_code;
+  input wire [CYCLES_W-1:0] est_age;
+  input wire est_captured;
   input wire fft_rx_done;
   input wire fft_rx_slot;
   input wire [CODE_W-1:0] fft_rx_code;
   input wire [SHIFT_W-1:0] fft_rx_shift;
+  input wire [CYCLES_W-1:0] fft_rx_age;
+  input wire fft_rx_captured;
   output wire head_valid;
   output wire head_ready;
   output wire [CODE_W-1:0] head_code;
@@ -128,6 +131,7 @@ module pfd_sch_jobs (
   reg [CODE_W-1:0] fft_code_q[0:ENTRIES-1];
   reg [SHIFT_W-1:0] shift_q[0:ENTRIES-1];
   reg [CYCLES_W-1:0] cycles_q[0:ENTRIES-1];
+  reg [ENTRIES-1:0] captured_q;
   reg [ENTRY_W:0] head_q;
   reg [ENTRY_W:0] tail_q;
   reg [ENTRY_W:0] est_ptr_q;
@@ -183,6 +187,35 @@ module pfd_sch_jobs (
     end
   end
 
+  // cycles since the port took the latest last beat of each job, from the framers' reports
+  wire [CYCLES_W-1:0] cycles_next[0:ENTRIES-1];
+  wire [ENTRIES-1:0] captured_next;
+
+  function [CYCLES_W-1:0] older;
+    input [CYCLES_W-1:0] cycles;
+    begin
+      older = (&cycles) ? cycles : cycles + 1'b1;
+    end
+  endfunction
+
+  genvar job;
+  generate
+    for (job = 0; job < ENTRIES; job = job + 1) begin : g_cycles
+      wire est_report = est_done && est_captured && (est_index == job);
+      wire fft_report = fft_rx_done && fft_rx_captured && (fft_index == job);
+
+      pfd_age_min #(
+          .COUNT(3),
+          .AGE_W(CYCLES_W)
+      ) u_age_min (
+          .valid   ({captured_q[job], est_report, fft_report}),
+          .age     ({cycles_q[job], est_age, fft_rx_age}),
+          .any     (captured_next[job]),
+          .next_age(cycles_next[job])
+      );
+    end
+  endgenerate
+
   // bound job state
   integer entry;
 
@@ -193,6 +226,7 @@ module pfd_sch_jobs (
       eslot_valid_q <= {ENTRIES{1'b0}};
       est_done_q    <= {ENTRIES{1'b0}};
       fft_done_q    <= {ENTRIES{1'b0}};
+      captured_q    <= {ENTRIES{1'b0}};
       head_q        <= {(ENTRY_W + 1) {1'b0}};
       tail_q        <= {(ENTRY_W + 1) {1'b0}};
       est_ptr_q     <= {(ENTRY_W + 1) {1'b0}};
@@ -207,9 +241,8 @@ module pfd_sch_jobs (
       end
     end else begin
       for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-        if (cycles_q[entry] != {CYCLES_W{1'b1}}) begin
-          cycles_q[entry] <= cycles_q[entry] + 1'b1;
-        end
+        cycles_q[entry]   <= cycles_next[entry];
+        captured_q[entry] <= captured_next[entry];
       end
 
       if (bind_job) begin
@@ -217,6 +250,7 @@ module pfd_sch_jobs (
         eslot_valid_q[tail_index] <= 1'b0;
         est_done_q[tail_index]    <= 1'b0;
         fft_done_q[tail_index]    <= 1'b0;
+        captured_q[tail_index]    <= 1'b0;
         next_sslot_q              <= !next_sslot_q;
         tail_q                    <= tail_q + 1'b1;
       end
@@ -229,7 +263,6 @@ module pfd_sch_jobs (
       if (est_done) begin
         est_done_q[est_index] <= 1'b1;
         est_code_q[est_index] <= est_code;
-        cycles_q[est_index]   <= EST_DONE_CYCLES;
         est_ptr_q             <= est_ptr_q + 1'b1;
       end
 
@@ -237,7 +270,6 @@ module pfd_sch_jobs (
         fft_done_q[fft_index] <= 1'b1;
         fft_code_q[fft_index] <= fft_rx_code;
         shift_q[fft_index]    <= fft_rx_shift;
-        cycles_q[fft_index]   <= FFT_DONE_CYCLES;
         fft_ptr_q             <= fft_ptr_q + 1'b1;
       end
 
@@ -256,6 +288,10 @@ module pfd_sch_jobs (
       desc_q[tail_index] <= ctl_job_desc;
     end
   end
+
+  // the retirement pulse follows by one cycle, and a job without input reports zero
+  wire [CYCLES_W-1:0] head_age = older(cycles_q[head_index]);
+  wire [CYCLES_W-1:0] head_cycles = captured_q[head_index] ? head_age : {CYCLES_W{1'b0}};
 
   // result of the head job
   always @(posedge clk or negedge rst_n) begin
@@ -317,7 +353,7 @@ module pfd_sch_jobs (
         sch_retire_crc    <= finished_crc_q;
         sch_retire_iters  <= finished_iters_q;
         sch_retire_pivots <= finished_pivots_q;
-        sch_retire_cycles <= cycles_q[head_index];
+        sch_retire_cycles <= head_cycles;
       end
 
       sch_slot_release <= head_slot_release;

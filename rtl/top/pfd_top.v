@@ -163,6 +163,8 @@ module pfd_top (
   wire fft_rx_slot;
   wire [CODE_W-1:0] fft_rx_code;
   wire [SHIFT_W-1:0] fft_rx_shift;
+  wire [31:0] fft_rx_age;
+  wire fft_rx_captured;
   wire fft_fwd_idle;
   wire fft_fwd_valid;
   wire [BEAT_W-1:0] fft_fwd_addr;
@@ -409,6 +411,8 @@ module pfd_top (
       .fft_rx_slot          (fft_rx_slot),
       .fft_rx_code          (fft_rx_code),
       .fft_rx_shift         (fft_rx_shift),
+      .fft_rx_age           (fft_rx_age),
+      .fft_rx_captured      (fft_rx_captured),
       .sch_fwd_start        (sch_fwd_start),
       .sch_fwd_src          (sch_fwd_src),
       .sch_fwd_slot         (sch_fwd_slot),
@@ -650,6 +654,8 @@ module pfd_top (
       .fft_rx_slot          (fft_rx_slot),
       .fft_rx_code          (fft_rx_code),
       .fft_rx_shift         (fft_rx_shift),
+      .fft_rx_age           (fft_rx_age),
+      .fft_rx_captured      (fft_rx_captured),
       .sch_fwd_start        (sch_fwd_start),
       .sch_fwd_src          (sch_fwd_src),
       .sch_fwd_slot         (sch_fwd_slot),
