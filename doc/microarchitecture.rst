@@ -672,11 +672,13 @@ Every instance is a ``pfd_ram_sp``, 60 macros in all. The framer writes one esti
 twelve every 4 positions (8 cycles) and uses the held read data in between. A write that meets a
 pass read waits one cycle, which the spacing of the reads allows. A pass position reads a word
 only when the word is complete or already written by the transform in progress, so the pass runs
-behind the writer and stalls when it catches up. ``Y`` is written every 4 cycles during the pass and
-read one word per cycle afterwards, by a user's slice of the word. The soft symbols of a user have
-their own instance, because the gather of one user and the bias of another run at once at one beat
-per cycle each. Reads that could meet a never-written word (an inactive antenna, a user without
-soft symbols) are not made, so every ``perr`` is genuine.
+behind the writer and stalls when it catches up. The writer fills a word every 2 cycles and the
+pass reads one every 8, so the pass can only catch up with the first word of a transform, and waits
+there. ``Y`` is written every 4 cycles during the pass and read one word per cycle afterwards, by a
+user's slice of the word. The soft symbols of a user have their own instance, because the gather
+of one user and the bias of another run at once at one beat per cycle each. Reads that could meet
+a never-written word (an inactive antenna, a user without soft symbols) are not made, so every
+``perr`` is genuine.
 
 Pass and time pass
 """"""""""""""""""

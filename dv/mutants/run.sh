@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
 # usage: dv/mutants/run.sh ID...   or   dv/mutants/run.sh --enabled   (from the repository root)
-# Each mutant is applied to a copy of the tree under build/mutants/ID and its test is run there.
+# Each mutant is applied to a copy of the tree under build/mutants/ID and its test is run there. A test
+# column of the form equiv:TOP asks instead for a proof that module TOP of the copy acts exactly as TOP
+# of this tree from reset on (make equiv), which only a finished proof passes.
 set -uo pipefail
 
 table=dv/mutants/mutants.tsv
@@ -21,7 +23,7 @@ list_words() {
   [ -f "$1" ] && sed -E 's/#.*//' "$1" | tr -s ' \t' '\n\n' | grep -v '^$'
 }
 
-# result of one mutant: killed, survived, no-build, gone or no-test
+# result of one mutant: killed, survived, proved, differs, undecided, no-build, gone or no-test
 run_one() {
   local id=$1 row unit file line old new test
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
@@ -73,6 +75,16 @@ run_one() {
     return 0
   fi
 
+  # a proof row: the equivalence target prints proved, differs or undecided as its last word
+  if [[ $test == equiv:* ]]; then
+    local verdict
+    timeout "$timeout_seconds" $make_cmd --no-print-directory equiv EQUIV_CANDIDATE="$tree" \
+      EQUIV_TOP="${test#equiv:}" EQUIV_DIR="$work/equiv" >"$work/test.log" 2>&1
+    verdict=$(sed -nE 's/^(proved|differs|undecided)\b.*/\1/p' "$work/test.log" | tail -n 1)
+    echo "${verdict:-undecided}"
+    return 0
+  fi
+
   # a wall-clock time-out is no kill, only the testbench's own checks and cycle watchdog are
   (cd "$tree" && timeout "$timeout_seconds" $make_cmd --no-print-directory "test-$test") >"$work/test.log" 2>&1
   case $? in
@@ -88,7 +100,7 @@ if [ "${1:-}" != "--enabled" ]; then
   for id in "$@"; do
     result=$(run_one "$id" </dev/null) || exit 1
     echo "$id $result"
-    [ "$result" = killed ] || status=1
+    [ "$result" = killed ] || [ "$result" = proved ] || status=1
   done
   exit $status
 fi
@@ -140,7 +152,11 @@ while IFS=$'\t' read -r id unit _ _ _ _ _ _ test; do
       killed=$((killed + 1))
       echo "$id $unit killed by $test"
       ;;
-    survived)
+    proved)
+      killed=$((killed + 1))
+      echo "$id $unit proved equivalent at $test"
+      ;;
+    survived | differs)
       if [ -n "${waived[$id]+set}" ]; then
         echo "$id $unit survived, waived: ${waived[$id]}"
       else
@@ -152,6 +168,10 @@ while IFS=$'\t' read -r id unit _ _ _ _ _ _ test; do
       problems=$((problems + 1))
       echo "$id $unit has no test named in $table"
       ;;
+    undecided | timeout)
+      problems=$((problems + 1))
+      echo "$id $unit $result at $test, see $out_dir/$id"
+      ;;
     *)
       problems=$((problems + 1))
       echo "$id $unit $result: take the row out of $table"
@@ -159,5 +179,5 @@ while IFS=$'\t' read -r id unit _ _ _ _ _ _ test; do
   esac
 done < <(awk -F'\t' '!/^#/ && $1 != "id"' "$table")
 
-echo "mutants: $killed killed, $survived survived, $problems other problems"
+echo "mutants: $killed killed or proved, $survived survived, $problems other problems"
 [ "$survived" -eq 0 ] && [ "$problems" -eq 0 ] && [ "$killed" -gt 0 ]
