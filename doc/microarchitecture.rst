@@ -156,6 +156,11 @@ fft_rx_done              out   1            pulse, every framer has finished the
 fft_rx_slot              out   1            its slot
 fft_rx_code              out   4            OK, MALFORMED or MISSING (worst over the antennas)
 fft_rx_shift             out   4            input shift ``s`` of the job
+fft_rx_age               out   32           cycles from the acceptance of the job's last
+                                            antenna beat at its port to this cycle
+                                            (saturating)
+fft_rx_captured          out   1            some antenna captured a block for the job, so
+                                            ``fft_rx_age`` holds
 sch_fwd_start            in    1            pulse, start a forward transform
 sch_fwd_src              in    1            0 sample slot, 1 soft-symbol stream
 sch_fwd_slot             in    1            sample slot (source 0)
@@ -240,6 +245,14 @@ reported by ``fft_rx_done`` stays held until it is released, whatever its code. 
 is high 5 cycles after the port takes the beat that finishes the last antenna of the job. Its code
 is MALFORMED if any antenna's block had the wrong length, else MISSING if any antenna saw a newer
 block, else OK.
+
+Beside each skid buffer, ``pfd_skid_age`` keeps the age of the beats it holds, counted from the
+port's handshake, so a framer knows how long ago the port accepted the beat it looks at. A framer
+that finishes a job reports the age of the block's last captured beat: the beat it takes with the
+finish, or, when a start beat cuts the block short, the latest beat it took before. The binder keeps,
+per announced job, the smallest age reported by its antennas and ages it every cycle, so
+``fft_rx_age`` counts from the acceptance of the job's last antenna beat whatever the framers'
+latency.
 
 ====================================== ===================== =====================
 resource                               forward engine        inverse engine
@@ -671,10 +684,14 @@ Block slots and their ownership, the estimates framer and the estimate slots, th
 ``Vbar``, ``Y`` and the time-domain soft symbols, the sequencing of passes, early termination and
 retirement. It drives the ``sch_*`` signals above and takes the estimates port.
 
-The unit is four modules. ``pfd_sch_estfrm`` is the estimates framer with the two estimate slots,
-``pfd_sch_jobs`` takes jobs, announces them and retires them in order, ``pfd_sch_seq`` sequences
-the head job through its iterations, and ``pfd_sch_buf`` holds ``R``, ``Vbar``, ``Y`` and the
-time-domain soft symbols with their readers and writers.
+``pfd_sch_estfrm`` is the estimates framer with the two estimate slots, and ``pfd_sch_jobs`` takes
+jobs, announces them and retires them in order. ``pfd_sch_seq`` sequences the head job through its
+front transform, passes and iterations. Under it, ``pfd_sch_iter`` keeps the users' state across
+iterations, decides releases and hands out the feedback gathers, and ``pfd_sch_feed`` loads the time
+pass contexts, assigns the users to the decoder lanes and feeds the inverse engine. ``pfd_sch_buf``
+holds the block buffers, one module each with its writer and readers: ``pfd_sch_spectra`` for ``R``
+and ``Vbar`` and the pass that reads them, ``pfd_sch_ybuf`` for ``Y`` and the inverse engine's
+input, and ``pfd_sch_soft`` for the time-domain soft symbols and the time pass.
 
 ======================== ===== ============== ===============================================
 signal                   dir   width          meaning
@@ -734,11 +751,14 @@ MALFORMED if either port saw a wrong length, else MISSING if either saw a newer 
 job whose reception failed releases its sample slot at once and retires with that code. An INVALID
 job retires as soon as every job ahead of it has retired, with zero fields.
 
-The cycle count of a job is reset by each of its two reception reports and counts every cycle
-after, saturating, so the later report starts it. It is set so that it equals the number of cycles
-from the last input beat to the ``sch_retire_valid`` pulse, for ``fft_rx_done`` 5 cycles after the
-last antenna beat. The sample slot is released when every active antenna's spectrum is in ``R``,
-and the estimate slot when the job retires.
+The cycle count of a job (status word 3) runs from the cycle in which a port accepted the job's last
+input beat to the cycle of its ``sch_retire_valid`` pulse, as the interface specification defines
+it. No latency of the framers enters it. Each reception report carries the age of its last beat,
+counted from the port's handshake (``fft_rx_age`` for the antennas, and the same from the estimates
+framer's own skid buffer), and the job keeps the smaller of the two and ages it every cycle,
+saturating. The retirement register adds the cycle between the retirement and its pulse. A job for
+which no port captured a block reports zero. The sample slot is released when every active
+antenna's spectrum is in ``R``, and the estimate slot when the job retires.
 
 Buffers
 """""""
@@ -760,11 +780,13 @@ Every instance is a ``pfd_ram_sp``, 60 macros in all. The framer writes one esti
 twelve every 4 positions (8 cycles) and uses the held read data in between. A write that meets a
 pass read waits one cycle, which the spacing of the reads allows. A pass position reads a word
 only when the word is complete or already written by the transform in progress, so the pass runs
-behind the writer and stalls when it catches up. ``Y`` is written every 4 cycles during the pass and
-read one word per cycle afterwards, by a user's slice of the word. The soft symbols of a user have
-their own instance, because the gather of one user and the bias of another run at once at one beat
-per cycle each. Reads that could meet a never-written word (an inactive antenna, a user without
-soft symbols) are not made, so every ``perr`` is genuine.
+behind the writer and stalls when it catches up. The writer fills a word every 2 cycles and the
+pass reads one every 8, so the pass can only catch up with the first word of a transform, and waits
+there. ``Y`` is written every 4 cycles during the pass and read one word per cycle afterwards, by a
+user's slice of the word. The soft symbols of a user have their own instance, because the gather
+of one user and the bias of another run at once at one beat per cycle each. Reads that could meet
+a never-written word (an inactive antenna, a user without soft symbols) are not made, so every
+``perr`` is genuine.
 
 Pass and time pass
 """"""""""""""""""
