@@ -36,22 +36,10 @@ package pfd_ram_flip_pkg;
     armed = 1'b0;
   endfunction
 
-  // counts a read of one array and says whether its word is the one to flip
-  function automatic bit claim(input string path, inout int generation_seen, inout bit selected,
-                               inout int reads, input int address);
-    if (!armed || done) return 1'b0;
-    if (generation_seen != generation) begin
-      generation_seen = generation;
-      selected = contains(path, pattern);
-      reads = 0;
-    end
-    if (!selected) return 1'b0;
-    reads++;
-    if (reads - 1 != skip) return 1'b0;
+  function automatic void record(input string path, input int address);
     done = 1'b1;
     flipped_path = path;
     flipped_address = address;
-    return 1'b1;
   endfunction
 
 endpackage
@@ -84,11 +72,18 @@ module pfd_ram_flip_flops #(
     end
 
     always @(negedge clk) begin
-      if (armed && read === 1'b1 && !$isunknown(addr)) begin
-        if (claim(path, generation_seen, selected, reads, int'(addr))) begin
+      if (armed && !done && read === 1'b1 && !$isunknown(addr)) begin
+        if (generation_seen != generation) begin
+          generation_seen = generation;
+          selected = contains(path, pattern);
+          reads = 0;
+        end
+        if (selected && reads == skip) begin
           if (parity_bit) g_flops.mem[addr][WIDTH] = ~g_flops.mem[addr][WIDTH];
           else g_flops.mem[addr][0] = ~g_flops.mem[addr][0];
+          record(path, int'(addr));
         end
+        reads++;
       end
     end
   end
@@ -117,10 +112,17 @@ module pfd_ram_flip_macro #(
   end
 
   always @(negedge clk) begin
-    if (armed && read === 1'b1 && !$isunknown(addr)) begin
-      if (claim(path, generation_seen, selected, reads, int'(addr))) begin
-        u_macro.mem[addr][0] = ~u_macro.mem[addr][0];
+    if (armed && !done && read === 1'b1 && !$isunknown(addr)) begin
+      if (generation_seen != generation) begin
+        generation_seen = generation;
+        selected = contains(path, pattern);
+        reads = 0;
       end
+      if (selected && reads == skip) begin
+        u_macro.mem[addr][0] = ~u_macro.mem[addr][0];
+        record(path, int'(addr));
+      end
+      reads++;
     end
   end
 
