@@ -255,4 +255,8 @@ two decoder lanes ready on m_axis_bits       lower user index first, packets nev
 status record and bit packets of one job     every packet of the job before its record
 table write while a job names the table      refused with SLVERR, the table is unchanged
 abort of a job that has retired              no effect
+abort of every queued job that processing    each aborted job retires ABORTED, its record
+has not taken, with the queue full and       leaves in push order once ``m_axis_status``
+``m_axis_status`` stalled                    takes records again, and a job pushed afterwards
+                                             is processed and retires in push order
 ============================================ ===============================================

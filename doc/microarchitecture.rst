@@ -136,6 +136,16 @@ The job queue holds a job from its push until its status record has left. ``pfd_
 table writes against the banks and modes of every job in the queue. It builds the record from the
 queue entry (tag, block number, active users) and the retirement fields.
 
+The queue has three pointers with a lap bit each. Entries from the head to the tail hold jobs
+whose record has not left, and the take pointer sits between them: the entries before it have
+been taken by ``pfd_sch`` or aborted, those from it to the tail have not. The job at the take
+pointer is offered unless it was aborted, in which case the pointer steps over it in the next
+cycle. The pointer stops at the tail, so with a full queue whose jobs have all been taken or
+aborted it stands one lap ahead of the head and is not mistaken for a pointer at the head.
+An abort marks every queued job not yet taken whose tag matches (or all of them), except a job
+taken in the same cycle, and an INVALID job keeps its status. The record of the head job is loaded
+in the cycle after the job has retired and leaves as four words.
+
 pfd_fft
 ~~~~~~~
 

@@ -15,6 +15,8 @@ cover: smtbmc yices
 [script]
 read_slang -I rtl/include --top pfd_ctl_queue_fv rtl/ctl/pfd_ctl_queue.v formal/pfd_ctl_queue_fv.sv
 prep -top pfd_ctl_queue_fv
+memory_map
+opt -fast
 
 [files]
 rtl rtl

@@ -104,6 +104,7 @@ module pfd_ctl_queue_fv (
 
   // jobs taken by pfd_sch and not yet retired, in take order
   logic [PointerWidth-1:0] take_order          [Depth];
+  logic [PointerWidth-1:0] take_slot           [Depth];
   logic [PointerWidth-1:0] order_read;
   logic [PointerWidth-1:0] order_write;
   logic [  CountWidth-1:0] order_count;
@@ -195,6 +196,7 @@ module pfd_ctl_queue_fv (
       if (take_here) begin
         taken[offer_index]      <= 1'b1;
         take_order[order_write] <= offer_index;
+        take_slot[offer_index]  <= order_write;
         order_write             <= order_write + 1'b1;
       end
       order_count <= order_count + CountWidth'(take_here) - CountWidth'(retire_valid);
@@ -274,28 +276,26 @@ module pfd_ctl_queue_fv (
   end
 
   // induction strengthening, the queue registers follow the reference
+  logic [  CountWidth-1:0] take_passed;
   logic [PointerWidth-1:0] take_position;
 
-  assign take_position = u_dut.take_ptr_q - head;
+  assign take_passed   = CountWidth'(u_dut.take_ptr_q - u_dut.head_q);
+  assign take_position = PointerWidth'(take_passed);
 
-  // the take pointer sits after every taken job and before every job still to be offered, where a
-  // full queue whose jobs have all been passed has the pointer one lap ahead
-  logic [1:0] take_order_ok;
+  // the take pointer sits after every taken job and before every job still to be offered, and
+  // never past the newest job, also when it has passed all of a full queue
+  logic take_order_ok;
 
   always @* begin
-    take_order_ok = 2'b11;
+    take_order_ok = take_passed <= jobs;
     for (int index = 0; index < Depth; index++) begin
       if (held[index]) begin
-        if (PointerWidth'(PointerWidth'(index) - head) < take_position) begin
-          take_order_ok[0] = take_order_ok[0] && (taken[index] || retired[index]);
+        if (CountWidth'(PointerWidth'(PointerWidth'(index) - head)) < take_passed) begin
+          take_order_ok = take_order_ok && (taken[index] || retired[index]);
         end else begin
-          take_order_ok[0] = take_order_ok[0] && !taken[index];
+          take_order_ok = take_order_ok && !taken[index];
         end
-        take_order_ok[1] = take_order_ok[1] && (taken[index] || retired[index]);
       end
-    end
-    if (jobs != CountWidth'(Depth) && CountWidth'(take_position) > jobs) begin
-      take_order_ok[0] = 1'b0;
     end
   end
 
@@ -339,8 +339,9 @@ module pfd_ctl_queue_fv (
   always @* begin
     if (rst_n) begin
       pointers_in_step :
-      assert (u_dut.head_q == head && u_dut.tail_q == tail && u_dut.count_q == jobs &&
-          jobs <= CountWidth'(Depth) && PointerWidth'(jobs) == PointerWidth'(tail - head));
+      assert (u_dut.head_q[PointerWidth-1:0] == head && u_dut.tail_q[PointerWidth-1:0] == tail &&
+          CountWidth'(u_dut.tail_q - u_dut.head_q) == jobs && jobs <= CountWidth'(Depth) &&
+          PointerWidth'(jobs) == PointerWidth'(tail - head));
       ring_in_step :
       assert (u_dut.ring_write_q == order_write &&
           u_dut.ring_read_q == order_read - PointerWidth'(retire_pending) &&
@@ -350,12 +351,22 @@ module pfd_ctl_queue_fv (
       assert (!retire_pending || (u_dut.retire_index == retire_index &&
           u_dut.retire_code_q == retire_pending_code && held[retire_index] && taken[retire_index] &&
           !retired[retire_index]));
-      take_pointer_in_order :
-      assert (take_order_ok[0] || (jobs == CountWidth'(Depth) &&
-          take_position == '0 && take_order_ok[1]));
+      take_pointer_in_order : assert (take_order_ok);
       record_in_step :
       assert (u_dut.record_valid_q == (status_tvalid) && u_dut.record_beat_q == beat &&
           (u_dut.record_valid_q || beat == 2'd0));
+      // an aborted job at the head is passed by the take pointer before its record can leave
+      record_behind_take : assert (!status_tvalid || take_passed != '0);
+    end
+  end
+
+  // the pending retirement sits before the list, and after it come as many taken jobs as the list
+  // holds, all before the take pointer
+  always @* begin
+    if (rst_n) begin
+      ring_pending_bound :
+      assert (!retire_pending || CountWidth'(PointerWidth'(retire_index - head)) + order_count <
+          take_passed);
     end
   end
 
@@ -365,6 +376,36 @@ module pfd_ctl_queue_fv (
 
     assign position = PointerWidth'(index) - head;
     assign ring_position = PointerWidth'(index) - order_read;
+
+    // take order list slot [index], as a slot of the list and as the slot given to entry [index]
+    logic                    in_list;
+    logic                    next_in_list;
+    logic [  CountWidth-1:0] listed_position;
+    logic [  CountWidth-1:0] next_position;
+    logic [  CountWidth-1:0] listed_after;
+    logic [PointerWidth-1:0] own_slot;
+    logic                    own_slot_in_list;
+
+    assign in_list = CountWidth'(ring_position) < order_count || order_count == CountWidth'(Depth);
+    assign next_in_list = CountWidth'(ring_position) + 1'b1 < order_count;
+    assign listed_position = CountWidth'(PointerWidth'(take_order[index] - head));
+    assign next_position = CountWidth'(PointerWidth'(take_order[(index + 1) % Depth] - head));
+    assign listed_after = order_count - CountWidth'(ring_position) - 1'b1;
+    assign own_slot = take_slot[index];
+    assign own_slot_in_list = CountWidth'(PointerWidth'(own_slot - order_read)) < order_count ||
+        order_count == CountWidth'(Depth);
+
+    always @* begin
+      if (rst_n) begin
+        list_slot_bound : assert (!in_list || listed_position + listed_after < take_passed);
+        list_slot_sorted : assert (!next_in_list || listed_position < next_position);
+        list_slot_owner : assert (!in_list || take_slot[take_order[index]] == PointerWidth'(index));
+        entry_listed :
+        assert (!(held[index] && taken[index] && !retired[index]) ||
+            (retire_pending && retire_index == PointerWidth'(index)) ||
+            (own_slot_in_list && take_order[own_slot] == PointerWidth'(index)));
+      end
+    end
 
     always @* begin
       if (rst_n) begin

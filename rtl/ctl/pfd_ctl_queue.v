@@ -38,6 +38,7 @@ module pfd_ctl_queue (
   localparam integer DEPTH = PFD_QUEUE_DEPTH;
   localparam integer PTR_W = 4;
   localparam integer COUNT_W = PTR_W + 1;
+  localparam integer LAP_W = PTR_W + 1;
   localparam integer CODE_W = 4;
   localparam integer ITERS_W = 4 * PFD_NU;
   localparam integer PIVOTS_W = 16;
@@ -104,11 +105,17 @@ module pfd_ctl_queue (
   reg [PIVOTS_W-1:0] entry_pivots_q[0:DEPTH-1];
   reg [CYCLES_W-1:0] entry_cycles_q[0:DEPTH-1];
 
-  reg [PTR_W-1:0] head_q;
-  reg [PTR_W-1:0] tail_q;
-  reg [PTR_W-1:0] take_ptr_q;
-  reg [COUNT_W-1:0] count_q;
+  // pointers carry a lap bit, so a take pointer that has passed every job stops at the tail
+  // instead of stepping over an aborted entry a second time
+  reg [LAP_W-1:0] head_q;
+  reg [LAP_W-1:0] tail_q;
+  reg [LAP_W-1:0] take_ptr_q;
   reg [PFD_BLOCK_W-1:0] newest_block_q;
+
+  wire [PTR_W-1:0] head_index = head_q[PTR_W-1:0];
+  wire [PTR_W-1:0] tail_index = tail_q[PTR_W-1:0];
+  wire [PTR_W-1:0] take_index = take_ptr_q[PTR_W-1:0];
+  wire [COUNT_W-1:0] count_now = tail_q - head_q;
 
   // order of the jobs taken by pfd_sch, so a retirement finds its entry
   reg [PTR_W-1:0] taken_ring_q[0:DEPTH-1];
@@ -136,18 +143,19 @@ module pfd_ctl_queue (
   wire retire_decoded = retire_code_q == CODE_OK || retire_code_q == CODE_CRC;
 
   wire record_last = record_valid_q && status_tready && record_beat_q == 2'd3;
-  wire head_ready = entry_valid_q[head_q] && entry_retired_q[head_q];
+  wire head_ready = entry_valid_q[head_index] && entry_retired_q[head_index];
   wire record_load = !record_valid_q && head_ready;
 
-  wire take_open = entry_valid_q[take_ptr_q] && !entry_taken_q[take_ptr_q];
-  wire take_skip = take_open && entry_retired_q[take_ptr_q];
+  // jobs from the take pointer up to the tail have been neither taken nor passed
+  wire take_open = take_ptr_q != tail_q;
+  wire take_skip = take_open && entry_retired_q[take_index];
   wire take_now = job_take && job_valid;
 
   // presentation, with banks damaged since the push marking the job INVALID
-  wire [PFD_DESC_W-1:0] take_desc = entry_desc_q[take_ptr_q];
-  wire bank_lost = |(entry_banks_q[take_ptr_q] & ~bank_valid);
+  wire [PFD_DESC_W-1:0] take_desc = entry_desc_q[take_index];
+  wire bank_lost = |(entry_banks_q[take_index] & ~bank_valid);
 
-  assign job_valid = take_open && !entry_retired_q[take_ptr_q];
+  assign job_valid = take_open && !entry_retired_q[take_index];
   assign job_desc  = {take_desc[PFD_D_INVALID] | bank_lost, take_desc[PFD_D_INVALID-1:0]};
 
   // banks and trellis tables named by the queue, not counting an entry leaving now
@@ -156,7 +164,7 @@ module pfd_ctl_queue (
     busy_banks  = {PFD_BANKS{1'b0}};
     busy_tables = 2'b00;
     for (b = 0; b < DEPTH; b = b + 1) begin
-      if (entry_valid_q[b] && !(record_last && head_q == b[PTR_W-1:0])) begin
+      if (entry_valid_q[b] && !(record_last && head_index == b[PTR_W-1:0])) begin
         busy_banks  = busy_banks | entry_banks_q[b];
         busy_tables = busy_tables | entry_tables_q[b];
       end
@@ -170,10 +178,9 @@ module pfd_ctl_queue (
       entry_valid_q   <= {DEPTH{1'b0}};
       entry_taken_q   <= {DEPTH{1'b0}};
       entry_retired_q <= {DEPTH{1'b0}};
-      head_q          <= {PTR_W{1'b0}};
-      tail_q          <= {PTR_W{1'b0}};
-      take_ptr_q      <= {PTR_W{1'b0}};
-      count_q         <= {COUNT_W{1'b0}};
+      head_q          <= {LAP_W{1'b0}};
+      tail_q          <= {LAP_W{1'b0}};
+      take_ptr_q      <= {LAP_W{1'b0}};
       newest_block_q  <= {PFD_BLOCK_W{1'b0}};
     end else begin
       // abort of jobs that pfd_sch has not taken; INVALID ones keep their code
@@ -181,7 +188,7 @@ module pfd_ctl_queue (
         for (e = 0; e < DEPTH; e = e + 1) begin
           if (entry_valid_q[e] && !entry_taken_q[e] && !entry_retired_q[e]
               && !entry_desc_q[e][PFD_D_INVALID]
-              && !(take_now && take_ptr_q == e[PTR_W-1:0])
+              && !(take_now && take_index == e[PTR_W-1:0])
               && (abort_all || entry_desc_q[e][PFD_D_TAG+:PFD_TAG_W] == abort_tag)) begin
             entry_retired_q[e] <= 1'b1;
           end
@@ -193,7 +200,7 @@ module pfd_ctl_queue (
       end
 
       if (take_now) begin
-        entry_taken_q[take_ptr_q] <= 1'b1;
+        entry_taken_q[take_index] <= 1'b1;
       end
       if (take_now || take_skip) begin
         take_ptr_q <= take_ptr_q + 1'b1;
@@ -201,18 +208,16 @@ module pfd_ctl_queue (
 
       // the leaving entry is freed before a push may reuse it
       if (record_last) begin
-        entry_valid_q[head_q] <= 1'b0;
+        entry_valid_q[head_index] <= 1'b0;
         head_q <= head_q + 1'b1;
       end
       if (push_valid) begin
-        entry_valid_q[tail_q]   <= 1'b1;
-        entry_taken_q[tail_q]   <= 1'b0;
-        entry_retired_q[tail_q] <= 1'b0;
-        tail_q                  <= tail_q + 1'b1;
-        newest_block_q          <= push_desc[PFD_D_BLOCK+:PFD_BLOCK_W];
+        entry_valid_q[tail_index]   <= 1'b1;
+        entry_taken_q[tail_index]   <= 1'b0;
+        entry_retired_q[tail_index] <= 1'b0;
+        tail_q                      <= tail_q + 1'b1;
+        newest_block_q              <= push_desc[PFD_D_BLOCK+:PFD_BLOCK_W];
       end
-      count_q <= count_q + {{(COUNT_W - 1) {1'b0}}, push_valid}
-          - {{(COUNT_W - 1) {1'b0}}, record_last};
     end
   end
 
@@ -222,7 +227,7 @@ module pfd_ctl_queue (
       for (e = 0; e < DEPTH; e = e + 1) begin
         if (entry_valid_q[e] && !entry_taken_q[e] && !entry_retired_q[e]
             && !entry_desc_q[e][PFD_D_INVALID]
-            && !(take_now && take_ptr_q == e[PTR_W-1:0])
+            && !(take_now && take_index == e[PTR_W-1:0])
             && (abort_all || entry_desc_q[e][PFD_D_TAG+:PFD_TAG_W] == abort_tag)) begin
           entry_code_q[e]   <= CODE_ABORTED;
           entry_crc_q[e]    <= {PFD_NU{1'b0}};
@@ -240,9 +245,9 @@ module pfd_ctl_queue (
       entry_cycles_q[retire_index] <= retire_cycles_q;
     end
     if (push_valid) begin
-      entry_desc_q[tail_q]   <= push_desc;
-      entry_banks_q[tail_q]  <= push_banks;
-      entry_tables_q[tail_q] <= push_tables;
+      entry_desc_q[tail_index]   <= push_desc;
+      entry_banks_q[tail_index]  <= push_banks;
+      entry_tables_q[tail_index] <= push_tables;
     end
   end
 
@@ -263,7 +268,7 @@ module pfd_ctl_queue (
 
   always @(posedge clk) begin
     if (take_now) begin
-      taken_ring_q[ring_write_q] <= take_ptr_q;
+      taken_ring_q[ring_write_q] <= take_index;
     end
   end
 
@@ -293,18 +298,18 @@ module pfd_ctl_queue (
   end
 
   // status record
-  wire [PFD_TAG_W-1:0] head_tag = entry_desc_q[head_q][PFD_D_TAG+:PFD_TAG_W];
-  wire [PFD_BLOCK_W-1:0] head_block = entry_desc_q[head_q][PFD_D_BLOCK+:PFD_BLOCK_W];
-  wire [PFD_NU-1:0] head_users = entry_desc_q[head_q][PFD_D_USERS+:PFD_NU];
+  wire [PFD_TAG_W-1:0] head_tag = entry_desc_q[head_index][PFD_D_TAG+:PFD_TAG_W];
+  wire [PFD_BLOCK_W-1:0] head_block = entry_desc_q[head_index][PFD_D_BLOCK+:PFD_BLOCK_W];
+  wire [PFD_NU-1:0] head_users = entry_desc_q[head_index][PFD_D_USERS+:PFD_NU];
   wire [RECORD_W-1:0] head_record = {
-    entry_cycles_q[head_q],
-    entry_iters_q[head_q],
-    entry_pivots_q[head_q],
-    entry_crc_q[head_q],
+    entry_cycles_q[head_index],
+    entry_iters_q[head_index],
+    entry_pivots_q[head_index],
+    entry_crc_q[head_index],
     head_users,
     head_block,
     4'd0,
-    entry_code_q[head_q],
+    entry_code_q[head_index],
     head_tag
   };
 
@@ -331,9 +336,9 @@ module pfd_ctl_queue (
   assign status_tlast = record_beat_q == 2'd3;
   assign record_sent = record_last;
 
-  assign count = count_q;
-  assign empty_after_free  = count_q == {COUNT_W{1'b0}}
-      || (count_q == {{(COUNT_W - 1) {1'b0}}, 1'b1} && record_last);
+  assign count = count_now;
+  assign empty_after_free  = count_now == {COUNT_W{1'b0}}
+      || (count_now == {{(COUNT_W - 1) {1'b0}}, 1'b1} && record_last);
   assign newest_block = newest_block_q;
   assign retired_valid = retired_q;
   assign retired_crc_fails = retired_crc_fails_q;
