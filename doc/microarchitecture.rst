@@ -136,6 +136,21 @@ The job queue holds a job from its push until its status record has left. ``pfd_
 table writes against the banks and modes of every job in the queue. It builds the record from the
 queue entry (tag, block number, active users) and the retirement fields.
 
+================== ==========================================================================
+module             contents
+================== ==========================================================================
+``pfd_ctl``        the unit's ports and the five modules below, connected by name
+``pfd_ctl_axi``    the AXI4-Lite slave, which holds one write and one read and executes them
+                   one at a time
+``pfd_ctl_regs``   address decode, the refusals, the control and descriptor registers, the
+                   pulses to the other units and the read multiplexer
+``pfd_ctl_desc``   the pushed descriptor and its validation, registered one cycle ahead of
+                   the push
+``pfd_ctl_queue``  the 16 entries, the pointers, abort of jobs not yet taken, the retirement
+                   fields and the status record
+``pfd_ctl_events`` IRQ_STATUS, IRQ_ENABLE and the counters
+================== ==========================================================================
+
 The queue has three pointers with a lap bit each. Entries from the head to the tail hold jobs
 whose record has not left, and the take pointer sits between them: the entries before it have
 been taken by ``pfd_sch`` or aborted, those from it to the tail have not. The job at the take

@@ -75,46 +75,7 @@ module pfd_ctl (
   localparam integer TRELLIS_W = 16;
   localparam integer IRQ_W = 6;
   localparam integer COUNT_W = 5;
-
-  // register map
-  localparam [ADDR_W-1:0] ADDR_ID = 12'h000;
-  localparam [ADDR_W-1:0] ADDR_CTRL = 12'h004;
-  localparam [ADDR_W-1:0] ADDR_STATUS = 12'h008;
-  localparam [ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h00c;
-  localparam [ADDR_W-1:0] ADDR_IRQ_ENABLE = 12'h010;
-  localparam [ADDR_W-1:0] ADDR_ABORT = 12'h014;
-  localparam [ADDR_W-1:0] ADDR_DESC0 = 12'h020;
-  localparam [ADDR_W-1:0] ADDR_DESC1 = 12'h024;
-  localparam [ADDR_W-1:0] ADDR_DESC2 = 12'h028;
-  localparam [ADDR_W-1:0] ADDR_DESC3 = 12'h02c;
-  localparam [ADDR_W-1:0] ADDR_DESC4 = 12'h030;
-  localparam [ADDR_W-1:0] ADDR_DESC5 = 12'h034;
-  localparam [ADDR_W-1:0] ADDR_PUSH = 12'h038;
-  localparam [ADDR_W-1:0] ADDR_PUSH_COUNT = 12'h03c;
-  localparam [ADDR_W-1:0] ADDR_PIVOT_FLOOR = 12'h040;
-  localparam [ADDR_W-1:0] ADDR_PERM_CTRL = 12'h050;
-  localparam [ADDR_W-1:0] ADDR_PERM_DATA = 12'h054;
-  localparam [ADDR_W-1:0] ADDR_PERM_COMMIT = 12'h058;
-  localparam [ADDR_W-1:0] ADDR_PERM_VALID = 12'h05c;
-  localparam [ADDR_W-1:0] ADDR_TRELLIS_ADDR = 12'h060;
-  localparam [ADDR_W-1:0] ADDR_TRELLIS_DATA = 12'h064;
-  localparam [ADDR_W-1:0] ADDR_CNT_JOBS = 12'h070;
-  localparam [ADDR_W-1:0] ADDR_CNT_CRC_FAIL = 12'h074;
-  localparam [ADDR_W-1:0] ADDR_CNT_PIVOT = 12'h078;
-  localparam [ADDR_W-1:0] ADDR_CNT_SAT = 12'h07c;
-
-  localparam [DATA_W-1:0] ID_VALUE = 32'h5046_4445;
-  localparam [PFD_FLOOR_W-1:0] FLOOR_RESET = 17'd64;
-  localparam [PFD_FLOOR_W-1:0] FLOOR_MIN = PFD_FLOOR_MIN[PFD_FLOOR_W-1:0];
-  localparam [TRELLIS_W-1:0] TRELLIS_MASK = 16'hf7f1;
-
-  // interrupt bits
-  localparam integer IRQ_RECORD = 0;
-  localparam integer IRQ_PUSH_REFUSED = 1;
-  localparam integer IRQ_TABLE_REFUSED = 2;
-  localparam integer IRQ_PARITY = 3;
-  localparam integer IRQ_PIVOT = 4;
-  localparam integer IRQ_TABLE_CHECK = 5;
+  localparam integer PIVOTS_W = 16;
 
   input wire clk;
   input wire rst_n;
@@ -179,14 +140,53 @@ module pfd_ctl (
   input wire sch_busy_proc;
 
   // bus front end
-  wire              wr_exec;
+  wire wr_exec;
   wire [ADDR_W-1:0] wr_addr;
   wire [DATA_W-1:0] wr_data;
   wire [STRB_W-1:0] wr_strb;
-  wire              wr_err;
+  wire wr_err;
   wire [ADDR_W-1:0] rd_addr;
-  reg  [DATA_W-1:0] rd_data;
-  reg               rd_err;
+  wire [DATA_W-1:0] rd_data;
+  wire rd_err;
+
+  // descriptor registers and the job they form
+  wire [DATA_W-1:0] desc0;
+  wire [PFD_NA-1:0] desc_ants;
+  wire [PREFIX_W-1:0] desc_prefix;
+  wire [PFD_NU*CAP_W-1:0] desc_cap;
+  wire [PFD_NU*BANK_W-1:0] desc_bank;
+  wire [PFD_NU-1:0] desc_mode;
+  wire push_valid;
+  wire [PFD_DESC_W-1:0] push_desc;
+  wire [PFD_BANKS-1:0] push_banks;
+  wire [1:0] push_tables;
+
+  // write events
+  wire push_refused;
+  wire table_refused;
+  wire abort_write;
+  wire irq_status_clear;
+  wire irq_enable_write;
+
+  // queue
+  wire [COUNT_W-1:0] queue_count;
+  wire queue_empty_after_free;
+  wire [PFD_BLOCK_W-1:0] queue_newest_block;
+  wire [PFD_BANKS-1:0] busy_banks;
+  wire [1:0] busy_tables;
+  wire retired_valid;
+  wire [3:0] retired_crc_fails;
+  wire [PIVOTS_W-1:0] retired_pivots;
+  wire record_sent;
+
+  // interrupt and counters
+  wire [IRQ_W-1:0] irq_status;
+  wire [IRQ_W-1:0] irq_enable;
+  wire [DATA_W-1:0] push_count;
+  wire [DATA_W-1:0] cnt_jobs;
+  wire [DATA_W-1:0] cnt_crc_fail;
+  wire [DATA_W-1:0] cnt_pivot;
+  wire [DATA_W-1:0] cnt_sat;
 
   pfd_ctl_axi u_axi (
       .clk          (clk),
@@ -220,357 +220,86 @@ module pfd_ctl (
       .rd_err       (rd_err)
   );
 
-  // registers
-  reg ctrl_enable_q;
-  reg [IRQ_W-1:0] irq_status_q;
-  reg [IRQ_W-1:0] irq_enable_q;
-  reg [DATA_W-1:0] desc0_q;
-  reg [PFD_NA-1:0] desc_ants_q;
-  reg [PREFIX_W-1:0] desc_prefix_q;
-  reg [PFD_NU*CAP_W-1:0] desc_cap_q;
-  reg [PFD_NU*BANK_W-1:0] desc_bank_q;
-  reg [PFD_NU-1:0] desc_mode_q;
-  reg [DATA_W-1:0] push_count_q;
-  reg [PFD_FLOOR_W-1:0] pivot_floor_q;
-  reg [BANK_W-1:0] perm_bank_q;
-  reg perm_kind_q;
-  reg [POS_W-1:0] perm_addr_q;
-  reg trellis_table_q;
-  reg [3:0] trellis_state_q;
-  reg [2:0] trellis_branch_q;
-  reg [DATA_W-1:0] cnt_jobs_q;
-  reg [DATA_W-1:0] cnt_crc_fail_q;
-  reg [DATA_W-1:0] cnt_pivot_q;
-  reg [DATA_W-1:0] cnt_sat_q;
+  // register file and write decode
+  pfd_ctl_regs u_regs (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .wr_exec             (wr_exec),
+      .wr_addr             (wr_addr),
+      .wr_data             (wr_data),
+      .wr_strb             (wr_strb),
+      .wr_err              (wr_err),
+      .rd_addr             (rd_addr),
+      .rd_data             (rd_data),
+      .rd_err              (rd_err),
+      .desc0               (desc0),
+      .desc_ants           (desc_ants),
+      .desc_prefix         (desc_prefix),
+      .desc_cap            (desc_cap),
+      .desc_bank           (desc_bank),
+      .desc_mode           (desc_mode),
+      .push_valid          (push_valid),
+      .push_refused        (push_refused),
+      .table_refused       (table_refused),
+      .abort_write         (abort_write),
+      .irq_status_clear    (irq_status_clear),
+      .irq_enable_write    (irq_enable_write),
+      .queue_count         (queue_count),
+      .record_sent         (record_sent),
+      .busy_banks          (busy_banks),
+      .busy_tables         (busy_tables),
+      .irq_status          (irq_status),
+      .irq_enable          (irq_enable),
+      .push_count          (push_count),
+      .cnt_jobs            (cnt_jobs),
+      .cnt_crc_fail        (cnt_crc_fail),
+      .cnt_pivot           (cnt_pivot),
+      .cnt_sat             (cnt_sat),
+      .ctl_enable          (ctl_enable),
+      .ctl_pivot_floor     (ctl_pivot_floor),
+      .ctl_abort_valid     (ctl_abort_valid),
+      .ctl_abort_all       (ctl_abort_all),
+      .ctl_abort_tag       (ctl_abort_tag),
+      .ctl_perm_cfg_valid  (ctl_perm_cfg_valid),
+      .ctl_perm_bank       (ctl_perm_bank),
+      .ctl_perm_kind       (ctl_perm_kind),
+      .ctl_perm_wr_valid   (ctl_perm_wr_valid),
+      .ctl_perm_waddr      (ctl_perm_waddr),
+      .ctl_perm_wdata      (ctl_perm_wdata),
+      .ctl_perm_commit     (ctl_perm_commit),
+      .ilv_perm_busy       (ilv_perm_busy),
+      .ilv_perm_valid      (ilv_perm_valid),
+      .ilv_perm_kind       (ilv_perm_kind),
+      .ctl_trellis_wr_valid(ctl_trellis_wr_valid),
+      .ctl_trellis_table   (ctl_trellis_table),
+      .ctl_trellis_state   (ctl_trellis_state),
+      .ctl_trellis_branch  (ctl_trellis_branch),
+      .ctl_trellis_wdata   (ctl_trellis_wdata),
+      .dec_trellis_rdata   (dec_trellis_rdata),
+      .sch_busy_rx         (sch_busy_rx),
+      .sch_busy_proc       (sch_busy_proc)
+  );
 
-  // pulses to the other units
-  reg abort_valid_q;
-  reg abort_all_q;
-  reg [PFD_TAG_W-1:0] abort_tag_q;
-  reg perm_cfg_q;
-  reg perm_wr_q;
-  reg [POS_W-1:0] perm_waddr_q;
-  reg [POS_W-1:0] perm_wdata_q;
-  reg perm_commit_q;
-  reg trellis_wr_q;
-  reg [TRELLIS_W-1:0] trellis_wdata_q;
+  // descriptor assembly and validation
+  pfd_ctl_desc u_desc (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .desc0                 (desc0),
+      .desc_ants             (desc_ants),
+      .desc_prefix           (desc_prefix),
+      .desc_cap              (desc_cap),
+      .desc_bank             (desc_bank),
+      .desc_mode             (desc_mode),
+      .ilv_perm_valid        (ilv_perm_valid),
+      .ilv_perm_kind         (ilv_perm_kind),
+      .queue_empty_after_free(queue_empty_after_free),
+      .queue_newest_block    (queue_newest_block),
+      .push_desc             (push_desc),
+      .push_banks            (push_banks),
+      .push_tables           (push_tables)
+  );
 
-  // validation terms that depend on the descriptor registers only
-  reg desc_bad_q;
-  reg block_after_q;
-
-  // queue
-  wire [COUNT_W-1:0] queue_count;
-  wire queue_empty_after_free;
-  wire [PFD_BLOCK_W-1:0] queue_newest_block;
-  wire [PFD_BANKS-1:0] busy_banks;
-  wire [1:0] busy_tables;
-  wire retired_valid;
-  wire [3:0] retired_crc_fails;
-  wire [15:0] retired_pivots;
-  wire record_sent;
-
-  // write decode
-  wire wr_full = wr_strb == {STRB_W{1'b1}};
-  wire sel_ctrl = wr_addr == ADDR_CTRL;
-  wire sel_irq_status = wr_addr == ADDR_IRQ_STATUS;
-  wire sel_irq_enable = wr_addr == ADDR_IRQ_ENABLE;
-  wire sel_abort = wr_addr == ADDR_ABORT;
-  wire sel_desc0 = wr_addr == ADDR_DESC0;
-  wire sel_desc1 = wr_addr == ADDR_DESC1;
-  wire sel_desc2 = wr_addr == ADDR_DESC2;
-  wire sel_desc3 = wr_addr == ADDR_DESC3;
-  wire sel_desc4 = wr_addr == ADDR_DESC4;
-  wire sel_desc5 = wr_addr == ADDR_DESC5;
-  wire sel_push = wr_addr == ADDR_PUSH;
-  wire sel_pivot_floor = wr_addr == ADDR_PIVOT_FLOOR;
-  wire sel_perm_ctrl = wr_addr == ADDR_PERM_CTRL;
-  wire sel_perm_data = wr_addr == ADDR_PERM_DATA;
-  wire sel_perm_commit = wr_addr == ADDR_PERM_COMMIT;
-  wire sel_trellis_addr = wr_addr == ADDR_TRELLIS_ADDR;
-  wire sel_trellis_data = wr_addr == ADDR_TRELLIS_DATA;
-  wire sel_read_only = wr_addr == ADDR_ID || wr_addr == ADDR_STATUS
-      || wr_addr == ADDR_PUSH_COUNT || wr_addr == ADDR_PERM_VALID || wr_addr == ADDR_CNT_JOBS
-      || wr_addr == ADDR_CNT_CRC_FAIL || wr_addr == ADDR_CNT_PIVOT || wr_addr == ADDR_CNT_SAT;
-  wire wr_mapped = sel_ctrl || sel_irq_status || sel_irq_enable || sel_abort || sel_desc0
-      || sel_desc1 || sel_desc2 || sel_desc3 || sel_desc4 || sel_desc5 || sel_push
-      || sel_pivot_floor || sel_perm_ctrl || sel_perm_data || sel_perm_commit
-      || sel_trellis_addr || sel_trellis_data || sel_read_only;
-
-  wire wr_do = wr_exec && wr_full && wr_mapped;
-
-  // refusals
-  wire build_busy = ilv_perm_busy || perm_commit_q;
-  wire queue_full = queue_count == PFD_QUEUE_DEPTH[COUNT_W-1:0] && !record_sent;
-  wire push_refused = queue_full || desc_ants_q == {PFD_NA{1'b0}};
-  wire perm_ctrl_refused = busy_banks[wr_data[BANK_W-1:0]] || build_busy;
-  wire perm_load_refused = busy_banks[perm_bank_q] || build_busy;
-  wire trellis_refused = busy_tables[trellis_table_q];
-  wire table_refused = (sel_perm_ctrl && perm_ctrl_refused)
-      || ((sel_perm_data || sel_perm_commit) && perm_load_refused)
-      || (sel_trellis_data && trellis_refused);
-
-  assign wr_err = !wr_full || !wr_mapped || (sel_push && push_refused) || table_refused;
-
-  wire push_valid = wr_do && sel_push && !push_refused;
-  wire perm_ctrl_do = wr_do && sel_perm_ctrl && !perm_ctrl_refused;
-  wire perm_data_do = wr_do && sel_perm_data && !perm_load_refused;
-  wire perm_commit_do = wr_do && sel_perm_commit && !perm_load_refused;
-  wire trellis_data_do = wr_do && sel_trellis_data && !trellis_refused;
-  wire abort_do = wr_do && sel_abort;
-
-  // job descriptor
-  reg [PFD_DESC_W-1:0] push_desc;
-  reg [PFD_BANKS-1:0] push_banks;
-  reg [1:0] push_tables;
-  wire [PFD_NU-1:0] desc_users = desc0_q[PFD_D_USERS+:PFD_NU];
-  wire [PFD_BLOCK_W-1:0] desc_block = desc0_q[PFD_D_BLOCK+:PFD_BLOCK_W];
-  wire push_invalid = desc_bad_q || (!queue_empty_after_free && !block_after_q);
-
-  integer u;
-  always @* begin
-    push_desc                           = {PFD_DESC_W{1'b0}};
-    push_desc[PFD_D_TAG+:PFD_TAG_W]     = desc0_q[7:0];
-    push_desc[PFD_D_BLOCK+:PFD_BLOCK_W] = desc_block;
-    push_desc[PFD_D_USERS+:PFD_NU]      = desc_users;
-    push_desc[PFD_D_ANTS+:PFD_NA]       = desc_ants_q;
-    push_desc[PFD_D_PREFIX+:PREFIX_W]   = desc_prefix_q;
-    push_desc[PFD_D_INVALID]            = push_invalid;
-    push_banks                          = {PFD_BANKS{1'b0}};
-    push_tables                         = 2'b00;
-    for (u = 0; u < PFD_NU; u = u + 1) begin
-      push_desc[PFD_D_USER0+u*PFD_D_USER_W+PFD_D_U_CAP+:CAP_W] = desc_cap_q[u*CAP_W+:CAP_W];
-      push_desc[PFD_D_USER0+u*PFD_D_USER_W+PFD_D_U_BANK+:BANK_W] = desc_bank_q[u*BANK_W+:BANK_W];
-      push_desc[PFD_D_USER0+u*PFD_D_USER_W+PFD_D_U_MODE] = desc_mode_q[u];
-      if (desc_users[u]) begin
-        push_banks[desc_bank_q[u*BANK_W+:BANK_W]] = 1'b1;
-        push_tables[desc_mode_q[u]] = 1'b1;
-      end
-    end
-  end
-
-  // validation, registered ahead of the push
-  reg                       desc_bad;
-  reg     [PFD_BLOCK_W-1:0] block_difference;
-  integer                   v;
-  always @* begin
-    desc_bad = desc_users == {PFD_NU{1'b0}}
-        || desc_prefix_q < PFD_PREFIX_MIN[PREFIX_W-1:0]
-        || desc_prefix_q > PFD_PREFIX_MAX[PREFIX_W-1:0];
-    for (u = 0; u < PFD_NU; u = u + 1) begin
-      if (desc_users[u]) begin
-        if (desc_cap_q[u*CAP_W+:CAP_W] == {CAP_W{1'b0}}
-            || desc_cap_q[u*CAP_W+:CAP_W] > PFD_ITER_MAX[CAP_W-1:0]) begin
-          desc_bad = 1'b1;
-        end
-        if (!ilv_perm_valid[desc_bank_q[u*BANK_W+:BANK_W]]
-            || ilv_perm_kind[desc_bank_q[u*BANK_W+:BANK_W]] != desc_mode_q[u]) begin
-          desc_bad = 1'b1;
-        end
-        for (v = u + 1; v < PFD_NU; v = v + 1) begin
-          if (desc_users[v] && desc_bank_q[u*BANK_W+:BANK_W] == desc_bank_q[v*BANK_W+:BANK_W]) begin
-            desc_bad = 1'b1;
-          end
-        end
-      end
-    end
-    block_difference = desc_block - queue_newest_block;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      desc_bad_q    <= 1'b1;
-      block_after_q <= 1'b0;
-    end else begin
-      desc_bad_q    <= desc_bad;
-      block_after_q <= block_difference != {PFD_BLOCK_W{1'b0}} && !block_difference[PFD_BLOCK_W-1];
-    end
-  end
-
-  // register writes
-  integer h;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctrl_enable_q    <= 1'b0;
-      irq_enable_q     <= {IRQ_W{1'b0}};
-      desc0_q          <= {DATA_W{1'b0}};
-      desc_ants_q      <= {PFD_NA{1'b0}};
-      desc_prefix_q    <= {PREFIX_W{1'b0}};
-      desc_cap_q       <= {(PFD_NU * CAP_W) {1'b0}};
-      desc_bank_q      <= {(PFD_NU * BANK_W) {1'b0}};
-      desc_mode_q      <= {PFD_NU{1'b0}};
-      pivot_floor_q    <= FLOOR_RESET;
-      perm_bank_q      <= {BANK_W{1'b0}};
-      perm_kind_q      <= 1'b0;
-      perm_addr_q      <= {POS_W{1'b0}};
-      trellis_table_q  <= 1'b0;
-      trellis_state_q  <= 4'd0;
-      trellis_branch_q <= 3'd0;
-    end else if (wr_do) begin
-      if (sel_ctrl) begin
-        ctrl_enable_q <= wr_data[0];
-      end
-      if (sel_irq_enable) begin
-        irq_enable_q <= wr_data[IRQ_W-1:0];
-      end
-      if (sel_desc0) begin
-        desc0_q <= wr_data;
-      end
-      if (sel_desc1) begin
-        desc_ants_q   <= wr_data[PFD_NA-1:0];
-        desc_prefix_q <= wr_data[8+:PREFIX_W];
-      end
-      for (h = 0; h < PFD_NU; h = h + 1) begin
-        if ((h / 2 == 0 && sel_desc2) || (h / 2 == 1 && sel_desc3)
-            || (h / 2 == 2 && sel_desc4) || (h / 2 == 3 && sel_desc5)) begin
-          desc_cap_q[h*CAP_W+:CAP_W]    <= wr_data[(h%2)*16+:CAP_W];
-          desc_bank_q[h*BANK_W+:BANK_W] <= wr_data[(h%2)*16+4+:BANK_W];
-          desc_mode_q[h]                <= wr_data[(h%2)*16+8];
-        end
-      end
-      if (sel_pivot_floor) begin
-        pivot_floor_q <= wr_data[PFD_FLOOR_W-1:0];
-      end
-      if (perm_ctrl_do) begin
-        perm_bank_q <= wr_data[BANK_W-1:0];
-        perm_kind_q <= wr_data[BANK_W];
-        perm_addr_q <= {POS_W{1'b0}};
-      end
-      if (perm_data_do) begin
-        perm_addr_q <= perm_addr_q + 1'b1;
-      end
-      if (sel_trellis_addr) begin
-        trellis_table_q  <= wr_data[0];
-        trellis_state_q  <= wr_data[7:4];
-        trellis_branch_q <= wr_data[10:8];
-      end
-    end
-  end
-
-  // pulses, one cycle after the write
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      abort_valid_q   <= 1'b0;
-      abort_all_q     <= 1'b0;
-      abort_tag_q     <= {PFD_TAG_W{1'b0}};
-      perm_cfg_q      <= 1'b0;
-      perm_wr_q       <= 1'b0;
-      perm_waddr_q    <= {POS_W{1'b0}};
-      perm_wdata_q    <= {POS_W{1'b0}};
-      perm_commit_q   <= 1'b0;
-      trellis_wr_q    <= 1'b0;
-      trellis_wdata_q <= {TRELLIS_W{1'b0}};
-    end else begin
-      abort_valid_q <= abort_do;
-      perm_cfg_q    <= perm_ctrl_do;
-      perm_wr_q     <= perm_data_do;
-      perm_commit_q <= perm_commit_do;
-      trellis_wr_q  <= trellis_data_do;
-      if (abort_do) begin
-        abort_all_q <= wr_data[8];
-        abort_tag_q <= wr_data[PFD_TAG_W-1:0];
-      end
-      if (perm_data_do) begin
-        perm_waddr_q <= perm_addr_q;
-        perm_wdata_q <= wr_data[POS_W-1:0];
-      end
-      if (trellis_data_do) begin
-        trellis_wdata_q <= wr_data[TRELLIS_W-1:0] & TRELLIS_MASK;
-      end
-    end
-  end
-
-  // interrupt status, a new event wins over a clear in the same cycle
-  wire [IRQ_W-1:0] irq_events;
-  assign irq_events[IRQ_RECORD] = record_sent;
-  assign irq_events[IRQ_PUSH_REFUSED] = wr_do && sel_push && push_refused;
-  assign irq_events[IRQ_TABLE_REFUSED] = wr_do && table_refused;
-  assign irq_events[IRQ_PARITY] = sch_parity_err;
-  assign irq_events[IRQ_PIVOT] = retired_valid && retired_pivots != 16'd0;
-  assign irq_events[IRQ_TABLE_CHECK] = ilv_perm_fail;
-
-  wire [IRQ_W-1:0] irq_clear = (wr_do && sel_irq_status) ? wr_data[IRQ_W-1:0] : {IRQ_W{1'b0}};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      irq_status_q <= {IRQ_W{1'b0}};
-    end else begin
-      irq_status_q <= (irq_status_q & ~irq_clear) | irq_events;
-    end
-  end
-
-  assign irq = |(irq_status_q & irq_enable_q);
-
-  // counters, modulo 2^32
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      push_count_q   <= {DATA_W{1'b0}};
-      cnt_jobs_q     <= {DATA_W{1'b0}};
-      cnt_crc_fail_q <= {DATA_W{1'b0}};
-      cnt_pivot_q    <= {DATA_W{1'b0}};
-      cnt_sat_q      <= {DATA_W{1'b0}};
-    end else begin
-      if (push_valid) begin
-        push_count_q <= push_count_q + 1'b1;
-      end
-      if (record_sent) begin
-        cnt_jobs_q <= cnt_jobs_q + 1'b1;
-      end
-      if (retired_valid) begin
-        cnt_crc_fail_q <= cnt_crc_fail_q + {{(DATA_W - 4) {1'b0}}, retired_crc_fails};
-        cnt_pivot_q    <= cnt_pivot_q + {{(DATA_W - 16) {1'b0}}, retired_pivots};
-      end
-      cnt_sat_q <= cnt_sat_q + {{(DATA_W - 1) {1'b0}}, fft_inv_sat[0]}
-          + {{(DATA_W - 1) {1'b0}}, fft_inv_sat[1]};
-    end
-  end
-
-  // reads
-  reg     [DATA_W-1:0] desc_pair;
-  reg     [       1:0] pair_index;
-  integer              p;
-  integer              user;
-  always @* begin
-    desc_pair  = {DATA_W{1'b0}};
-    pair_index = rd_addr[3:2] - 2'd2;
-    for (p = 0; p < 2; p = p + 1) begin
-      user = 2 * pair_index + p;
-      desc_pair[p*16+:16] = {
-        7'd0, desc_mode_q[user], desc_bank_q[user*BANK_W+:BANK_W], desc_cap_q[user*CAP_W+:CAP_W]
-      };
-    end
-  end
-
-  always @* begin
-    rd_err  = 1'b0;
-    rd_data = {DATA_W{1'b0}};
-    case (rd_addr)
-      ADDR_ID: rd_data = ID_VALUE;
-      ADDR_CTRL: rd_data = {31'd0, ctrl_enable_q};
-      ADDR_STATUS:
-      rd_data = {15'd0, build_busy, 6'd0, sch_busy_rx, sch_busy_proc, 3'd0, queue_count};
-      ADDR_IRQ_STATUS: rd_data = {{(DATA_W - IRQ_W) {1'b0}}, irq_status_q};
-      ADDR_IRQ_ENABLE: rd_data = {{(DATA_W - IRQ_W) {1'b0}}, irq_enable_q};
-      ADDR_ABORT, ADDR_PUSH, ADDR_PERM_DATA, ADDR_PERM_COMMIT: rd_data = {DATA_W{1'b0}};
-      ADDR_DESC0: rd_data = desc0_q;
-      ADDR_DESC1: rd_data = {16'd0, desc_prefix_q, 4'd0, desc_ants_q};
-      ADDR_DESC2, ADDR_DESC3, ADDR_DESC4, ADDR_DESC5: rd_data = desc_pair;
-      ADDR_PUSH_COUNT: rd_data = push_count_q;
-      ADDR_PIVOT_FLOOR: rd_data = {{(DATA_W - PFD_FLOOR_W) {1'b0}}, pivot_floor_q};
-      ADDR_PERM_CTRL: rd_data = {27'd0, perm_kind_q, perm_bank_q};
-      ADDR_PERM_VALID: rd_data = {ilv_perm_kind, ilv_perm_valid};
-      ADDR_TRELLIS_ADDR:
-      rd_data = {21'd0, trellis_branch_q, trellis_state_q, 3'd0, trellis_table_q};
-      ADDR_TRELLIS_DATA: rd_data = {16'd0, dec_trellis_rdata & TRELLIS_MASK};
-      ADDR_CNT_JOBS: rd_data = cnt_jobs_q;
-      ADDR_CNT_CRC_FAIL: rd_data = cnt_crc_fail_q;
-      ADDR_CNT_PIVOT: rd_data = cnt_pivot_q;
-      ADDR_CNT_SAT: rd_data = cnt_sat_q;
-      default: rd_err = 1'b1;
-    endcase
-  end
-
-  // job queue
+  // job queue and status records
   pfd_ctl_queue u_queue (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -596,7 +325,7 @@ module pfd_ctl (
       .retired_valid    (retired_valid),
       .retired_crc_fails(retired_crc_fails),
       .retired_pivots   (retired_pivots),
-      .abort_valid      (abort_do),
+      .abort_valid      (abort_write),
       .abort_all        (wr_data[8]),
       .abort_tag        (wr_data[PFD_TAG_W-1:0]),
       .status_tvalid    (m_axis_status_tvalid),
@@ -606,23 +335,31 @@ module pfd_ctl (
       .record_sent      (record_sent)
   );
 
-  // outputs
-  assign ctl_enable = ctrl_enable_q;
-  assign ctl_pivot_floor = pivot_floor_q < FLOOR_MIN ? FLOOR_MIN : pivot_floor_q;
-  assign ctl_abort_valid = abort_valid_q;
-  assign ctl_abort_all = abort_all_q;
-  assign ctl_abort_tag = abort_tag_q;
-  assign ctl_perm_cfg_valid = perm_cfg_q;
-  assign ctl_perm_bank = perm_bank_q;
-  assign ctl_perm_kind = perm_kind_q;
-  assign ctl_perm_wr_valid = perm_wr_q;
-  assign ctl_perm_waddr = perm_waddr_q;
-  assign ctl_perm_wdata = perm_wdata_q;
-  assign ctl_perm_commit = perm_commit_q;
-  assign ctl_trellis_wr_valid = trellis_wr_q;
-  assign ctl_trellis_table = trellis_table_q;
-  assign ctl_trellis_state = trellis_state_q;
-  assign ctl_trellis_branch = trellis_branch_q;
-  assign ctl_trellis_wdata = trellis_wdata_q;
+  // interrupt and counters
+  pfd_ctl_events u_events (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .irq_wdata        (wr_data[IRQ_W-1:0]),
+      .irq_status_clear (irq_status_clear),
+      .irq_enable_write (irq_enable_write),
+      .push_valid       (push_valid),
+      .push_refused     (push_refused),
+      .table_refused    (table_refused),
+      .record_sent      (record_sent),
+      .retired_valid    (retired_valid),
+      .retired_crc_fails(retired_crc_fails),
+      .retired_pivots   (retired_pivots),
+      .sch_parity_err   (sch_parity_err),
+      .ilv_perm_fail    (ilv_perm_fail),
+      .fft_inv_sat      (fft_inv_sat),
+      .irq_status       (irq_status),
+      .irq_enable       (irq_enable),
+      .push_count       (push_count),
+      .cnt_jobs         (cnt_jobs),
+      .cnt_crc_fail     (cnt_crc_fail),
+      .cnt_pivot        (cnt_pivot),
+      .cnt_sat          (cnt_sat),
+      .irq              (irq)
+  );
 
 endmodule
