@@ -175,7 +175,8 @@ address name          type contents
                            9 a job is receiving, 16 a table build is running
 0x00c   IRQ_STATUS    W1C  0 status record available, 1 push refused, 2 table write
                            refused, 3 parity error, 4 pivot clamped, 5 table check
-                           failed
+                           failed, 6 a record with a status other than OK or CRC
+                           left
 0x010   IRQ_ENABLE    RW   same bits as IRQ_STATUS
 0x014   ABORT         WO   7:0 tag, 8 abort every job
 0x020   DESC0         RW   7:0 tag, 23:8 block number, 31:24 active users
@@ -199,6 +200,11 @@ address name          type contents
 0x074   CNT_CRC_FAIL  RO   users whose CRC failed
 0x078   CNT_PIVOT     RO   sum of the pivot fields of the status records sent
 0x07c   CNT_SAT       RO   saturated inverse transform outputs
+0x080   CNT_REFUSED   RO   pushes refused
+0x084   CNT_FAILED    RO   status records sent with a status other than OK or CRC
+0x088   CYCLES_LAST   RO   word 3 of the last status record sent
+0x08c   CYCLES_MAX    RW   largest word 3 of the status records sent since reset or
+                           since the last write to CYCLES_MAX, which clears it
 ======= ============= ==== =========================================================
 
 A push is refused with SLVERR, and IRQ_STATUS bit 1 is set, when the queue holds 16 jobs or the
@@ -221,11 +227,16 @@ entry at TRELLIS_ADDR.
 
 An abort by tag affects the queued or active job with that tag, or nothing if there is none.
 
+The counters from CNT_JOBS to CNT_FAILED count from reset, modulo 2^32. CNT_CRC_FAIL and CNT_PIVOT
+are counted when a job retires from processing, the others when a record leaves or a push is
+refused. CYCLES_LAST and CYCLES_MAX are zero after reset.
+
 Interrupt
 ---------
 
 ``irq`` is high while any bit of ``IRQ_STATUS AND IRQ_ENABLE`` is set. Bit 0 is set when a
-status record leaves the block.
+status record leaves the block, and bit 6 as well when that record's status is neither OK nor
+CRC. A bit stays set until software writes 1 to it.
 
 Reset
 -----
@@ -259,4 +270,8 @@ abort of every queued job that processing    each aborted job retires ABORTED, i
 has not taken, with the queue full and       leaves in push order once ``m_axis_status``
 ``m_axis_status`` stalled                    takes records again, and a job pushed afterwards
                                              is processed and retires in push order
+IRQ_STATUS write of 1 in the cycle the bit's the bit stays set
+event occurs
+CYCLES_MAX write in the cycle a record       the register is cleared and then takes that
+leaves                                       record's word 3
 ============================================ ===============================================

@@ -55,6 +55,7 @@ module pfd_ctl_queue_fv (
   logic [PFD_STATUS_W-1:0] status_tdata;
   logic                    status_tlast;
   logic                    record_sent;
+  logic [             3:0] record_code;
 
   pfd_ctl_queue u_dut (
       .clk              (clk),
@@ -88,7 +89,8 @@ module pfd_ctl_queue_fv (
       .status_tready    (status_tready),
       .status_tdata     (status_tdata),
       .status_tlast     (status_tlast),
-      .record_sent      (record_sent)
+      .record_sent      (record_sent),
+      .record_code      (record_code)
   );
 
   // reference queue of the accepted pushes, each until its record has left

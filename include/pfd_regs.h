@@ -29,6 +29,10 @@
 #define PFD_REG_CNT_CRC_FAIL  0x074u
 #define PFD_REG_CNT_PIVOT     0x078u
 #define PFD_REG_CNT_SAT       0x07cu
+#define PFD_REG_CNT_REFUSED   0x080u
+#define PFD_REG_CNT_FAILED    0x084u
+#define PFD_REG_CYCLES_LAST   0x088u
+#define PFD_REG_CYCLES_MAX    0x08cu
 
 /* descriptor register of user u (0 to 7), and the shift of its half word */
 #define PFD_REG_DESC_USER(u)  (PFD_REG_DESC2 + 4u * ((unsigned)(u) >> 1))
@@ -59,7 +63,8 @@
 #define PFD_IRQ_PARITY               (1u << 3)
 #define PFD_IRQ_PIVOT                (1u << 4)
 #define PFD_IRQ_TABLE_CHECK          (1u << 5)
-#define PFD_IRQ_ALL                  0x3fu
+#define PFD_IRQ_JOB_FAILED           (1u << 6)
+#define PFD_IRQ_ALL                  0x7fu
 
 #define PFD_ABORT_TAG_SHIFT          0
 #define PFD_ABORT_TAG_MASK           0xffu

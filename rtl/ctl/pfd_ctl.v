@@ -73,7 +73,7 @@ module pfd_ctl (
   localparam integer PREFIX_W = 8;
   localparam integer POS_W = 11;
   localparam integer TRELLIS_W = 16;
-  localparam integer IRQ_W = 6;
+  localparam integer IRQ_W = 7;
   localparam integer COUNT_W = 5;
   localparam integer PIVOTS_W = 16;
 
@@ -167,6 +167,7 @@ module pfd_ctl (
   wire abort_write;
   wire irq_status_clear;
   wire irq_enable_write;
+  wire cycles_max_clear;
 
   // queue
   wire [COUNT_W-1:0] queue_count;
@@ -178,6 +179,7 @@ module pfd_ctl (
   wire [3:0] retired_crc_fails;
   wire [PIVOTS_W-1:0] retired_pivots;
   wire record_sent;
+  wire [CODE_W-1:0] record_code;
 
   // interrupt and counters
   wire [IRQ_W-1:0] irq_status;
@@ -187,6 +189,10 @@ module pfd_ctl (
   wire [DATA_W-1:0] cnt_crc_fail;
   wire [DATA_W-1:0] cnt_pivot;
   wire [DATA_W-1:0] cnt_sat;
+  wire [DATA_W-1:0] cnt_refused;
+  wire [DATA_W-1:0] cnt_failed;
+  wire [DATA_W-1:0] cycles_last;
+  wire [DATA_W-1:0] cycles_max;
 
   pfd_ctl_axi u_axi (
       .clk          (clk),
@@ -244,6 +250,7 @@ module pfd_ctl (
       .abort_write         (abort_write),
       .irq_status_clear    (irq_status_clear),
       .irq_enable_write    (irq_enable_write),
+      .cycles_max_clear    (cycles_max_clear),
       .queue_count         (queue_count),
       .record_sent         (record_sent),
       .busy_banks          (busy_banks),
@@ -255,6 +262,10 @@ module pfd_ctl (
       .cnt_crc_fail        (cnt_crc_fail),
       .cnt_pivot           (cnt_pivot),
       .cnt_sat             (cnt_sat),
+      .cnt_refused         (cnt_refused),
+      .cnt_failed          (cnt_failed),
+      .cycles_last         (cycles_last),
+      .cycles_max          (cycles_max),
       .ctl_enable          (ctl_enable),
       .ctl_pivot_floor     (ctl_pivot_floor),
       .ctl_abort_valid     (ctl_abort_valid),
@@ -332,7 +343,8 @@ module pfd_ctl (
       .status_tready    (m_axis_status_tready),
       .status_tdata     (m_axis_status_tdata),
       .status_tlast     (m_axis_status_tlast),
-      .record_sent      (record_sent)
+      .record_sent      (record_sent),
+      .record_code      (record_code)
   );
 
   // interrupt and counters
@@ -342,10 +354,13 @@ module pfd_ctl (
       .irq_wdata        (wr_data[IRQ_W-1:0]),
       .irq_status_clear (irq_status_clear),
       .irq_enable_write (irq_enable_write),
+      .cycles_max_clear (cycles_max_clear),
       .push_valid       (push_valid),
       .push_refused     (push_refused),
       .table_refused    (table_refused),
       .record_sent      (record_sent),
+      .record_code      (record_code),
+      .record_cycles    (m_axis_status_tdata),
       .retired_valid    (retired_valid),
       .retired_crc_fails(retired_crc_fails),
       .retired_pivots   (retired_pivots),
@@ -359,6 +374,10 @@ module pfd_ctl (
       .cnt_crc_fail     (cnt_crc_fail),
       .cnt_pivot        (cnt_pivot),
       .cnt_sat          (cnt_sat),
+      .cnt_refused      (cnt_refused),
+      .cnt_failed       (cnt_failed),
+      .cycles_last      (cycles_last),
+      .cycles_max       (cycles_max),
       .irq              (irq)
   );
 

@@ -30,7 +30,8 @@ module pfd_ctl_queue (
     status_tready,
     status_tdata,
     status_tlast,
-    record_sent
+    record_sent,
+    record_code
 );
 
   `include "pfd_defs.vh"
@@ -80,6 +81,7 @@ module pfd_ctl_queue (
   output wire [PFD_STATUS_W-1:0] status_tdata;
   output wire status_tlast;
   output wire record_sent;
+  output wire [CODE_W-1:0] record_code;
 
   function [3:0] popcount8;
     input [7:0] bits;
@@ -137,6 +139,7 @@ module pfd_ctl_queue (
   reg record_valid_q;
   reg [RECORD_W-1:0] record_q;
   reg [1:0] record_beat_q;
+  reg [CODE_W-1:0] record_code_q;
 
   wire [PTR_W-1:0] retire_index = taken_ring_q[ring_read_q];
   wire [PFD_NU-1:0] retire_users = entry_desc_q[retire_index][PFD_D_USERS+:PFD_NU];
@@ -318,10 +321,12 @@ module pfd_ctl_queue (
       record_valid_q <= 1'b0;
       record_beat_q  <= 2'd0;
       record_q       <= {RECORD_W{1'b0}};
+      record_code_q  <= {CODE_W{1'b0}};
     end else if (record_load) begin
       record_valid_q <= 1'b1;
       record_beat_q  <= 2'd0;
       record_q       <= head_record;
+      record_code_q  <= entry_code_q[head_index];
     end else if (record_valid_q && status_tready) begin
       record_beat_q <= record_beat_q + 1'b1;
       record_q      <= {{PFD_STATUS_W{1'b0}}, record_q[RECORD_W-1:PFD_STATUS_W]};
@@ -335,6 +340,7 @@ module pfd_ctl_queue (
   assign status_tdata = record_q[PFD_STATUS_W-1:0];
   assign status_tlast = record_beat_q == 2'd3;
   assign record_sent = record_last;
+  assign record_code = record_code_q;
 
   assign count = count_now;
   assign empty_after_free  = count_now == {COUNT_W{1'b0}}

@@ -21,6 +21,7 @@ module pfd_ctl_regs (
     abort_write,
     irq_status_clear,
     irq_enable_write,
+    cycles_max_clear,
     queue_count,
     record_sent,
     busy_banks,
@@ -32,6 +33,10 @@ module pfd_ctl_regs (
     cnt_crc_fail,
     cnt_pivot,
     cnt_sat,
+    cnt_refused,
+    cnt_failed,
+    cycles_last,
+    cycles_max,
     ctl_enable,
     ctl_pivot_floor,
     ctl_abort_valid,
@@ -67,7 +72,7 @@ module pfd_ctl_regs (
   localparam integer PREFIX_W = 8;
   localparam integer POS_W = 11;
   localparam integer TRELLIS_W = 16;
-  localparam integer IRQ_W = 6;
+  localparam integer IRQ_W = 7;
   localparam integer COUNT_W = 5;
 
   // register map
@@ -96,6 +101,10 @@ module pfd_ctl_regs (
   localparam [ADDR_W-1:0] ADDR_CNT_CRC_FAIL = 12'h074;
   localparam [ADDR_W-1:0] ADDR_CNT_PIVOT = 12'h078;
   localparam [ADDR_W-1:0] ADDR_CNT_SAT = 12'h07c;
+  localparam [ADDR_W-1:0] ADDR_CNT_REFUSED = 12'h080;
+  localparam [ADDR_W-1:0] ADDR_CNT_FAILED = 12'h084;
+  localparam [ADDR_W-1:0] ADDR_CYCLES_LAST = 12'h088;
+  localparam [ADDR_W-1:0] ADDR_CYCLES_MAX = 12'h08c;
 
   localparam [DATA_W-1:0] ID_VALUE = 32'h5046_4445;
   localparam [PFD_FLOOR_W-1:0] FLOOR_RESET = 17'd64;
@@ -124,6 +133,7 @@ module pfd_ctl_regs (
   output wire abort_write;
   output wire irq_status_clear;
   output wire irq_enable_write;
+  output wire cycles_max_clear;
   input wire [COUNT_W-1:0] queue_count;
   input wire record_sent;
   input wire [PFD_BANKS-1:0] busy_banks;
@@ -135,6 +145,10 @@ module pfd_ctl_regs (
   input wire [DATA_W-1:0] cnt_crc_fail;
   input wire [DATA_W-1:0] cnt_pivot;
   input wire [DATA_W-1:0] cnt_sat;
+  input wire [DATA_W-1:0] cnt_refused;
+  input wire [DATA_W-1:0] cnt_failed;
+  input wire [DATA_W-1:0] cycles_last;
+  input wire [DATA_W-1:0] cycles_max;
   output wire ctl_enable;
   output wire [PFD_FLOOR_W-1:0] ctl_pivot_floor;
   output wire ctl_abort_valid;
@@ -206,13 +220,16 @@ module pfd_ctl_regs (
   wire sel_perm_commit = wr_addr == ADDR_PERM_COMMIT;
   wire sel_trellis_addr = wr_addr == ADDR_TRELLIS_ADDR;
   wire sel_trellis_data = wr_addr == ADDR_TRELLIS_DATA;
+  wire sel_cycles_max = wr_addr == ADDR_CYCLES_MAX;
   wire sel_read_only = wr_addr == ADDR_ID || wr_addr == ADDR_STATUS
       || wr_addr == ADDR_PUSH_COUNT || wr_addr == ADDR_PERM_VALID || wr_addr == ADDR_CNT_JOBS
-      || wr_addr == ADDR_CNT_CRC_FAIL || wr_addr == ADDR_CNT_PIVOT || wr_addr == ADDR_CNT_SAT;
+      || wr_addr == ADDR_CNT_CRC_FAIL || wr_addr == ADDR_CNT_PIVOT || wr_addr == ADDR_CNT_SAT
+      || wr_addr == ADDR_CNT_REFUSED || wr_addr == ADDR_CNT_FAILED
+      || wr_addr == ADDR_CYCLES_LAST;
   wire wr_mapped = sel_ctrl || sel_irq_status || sel_irq_enable || sel_abort || sel_desc0
       || sel_desc1 || sel_desc2 || sel_desc3 || sel_desc4 || sel_desc5 || sel_push
       || sel_pivot_floor || sel_perm_ctrl || sel_perm_data || sel_perm_commit
-      || sel_trellis_addr || sel_trellis_data || sel_read_only;
+      || sel_trellis_addr || sel_trellis_data || sel_cycles_max || sel_read_only;
 
   wire wr_do = wr_exec && wr_full && wr_mapped;
 
@@ -240,6 +257,7 @@ module pfd_ctl_regs (
   assign abort_write = wr_do && sel_abort;
   assign irq_status_clear = wr_do && sel_irq_status;
   assign irq_enable_write = wr_do && sel_irq_enable;
+  assign cycles_max_clear = wr_do && sel_cycles_max;
 
   // register writes
   integer h;
@@ -371,6 +389,10 @@ module pfd_ctl_regs (
       ADDR_CNT_CRC_FAIL: rd_data = cnt_crc_fail;
       ADDR_CNT_PIVOT: rd_data = cnt_pivot;
       ADDR_CNT_SAT: rd_data = cnt_sat;
+      ADDR_CNT_REFUSED: rd_data = cnt_refused;
+      ADDR_CNT_FAILED: rd_data = cnt_failed;
+      ADDR_CYCLES_LAST: rd_data = cycles_last;
+      ADDR_CYCLES_MAX: rd_data = cycles_max;
       default: rd_err = 1'b1;
     endcase
   end
