@@ -228,8 +228,9 @@ entry at TRELLIS_ADDR.
 An abort by tag affects the queued or active job with that tag, or nothing if there is none.
 
 The counters from CNT_JOBS to CNT_FAILED count from reset, modulo 2^32. CNT_CRC_FAIL and CNT_PIVOT
-are counted when a job retires from processing, the others when a record leaves or a push is
-refused. CYCLES_LAST and CYCLES_MAX are zero after reset.
+are updated when a job retires from processing, a few cycles before its record leaves, and CNT_JOBS,
+CNT_FAILED and the two cycle registers when the last word of a record is taken. CYCLES_LAST and
+CYCLES_MAX are zero after reset.
 
 Interrupt
 ---------

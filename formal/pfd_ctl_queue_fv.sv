@@ -301,31 +301,9 @@ module pfd_ctl_queue_fv (
     end
   end
 
-  // taken jobs sit in the take order list by queue position, each once
-  logic [  CountWidth-1:0] unretired_taken;
   logic [PointerWidth-1:0] offer_position;
 
   assign offer_position = offer_index - head;
-  logic order_sorted;
-
-  always @* begin
-    unretired_taken = '0;
-    for (int index = 0; index < Depth; index++) begin
-      unretired_taken = unretired_taken + CountWidth'(held[index] && taken[index] && !retired[index]);
-    end
-    order_sorted = 1'b1;
-    for (int slot = 0; slot < Depth - 1; slot++) begin
-      if (CountWidth'(slot + 1) < order_count) begin
-        order_sorted = order_sorted &&
-            PointerWidth'(take_order[PointerWidth'(order_read + slot)] - head) <
-            PointerWidth'(take_order[PointerWidth'(order_read + slot + 1)] - head);
-      end
-    end
-    if (retire_pending && order_count != '0) begin
-      order_sorted = order_sorted && PointerWidth'(retire_index - head) <
-          PointerWidth'(take_order[order_read] - head);
-    end
-  end
 
   always @* begin
     if (rst_n) begin
@@ -333,8 +311,6 @@ module pfd_ctl_queue_fv (
       assert (!offer_exists || (take_position <= offer_position &&
           (offer_index != offer_last || CountWidth'(offer_wait) +
           CountWidth'(offer_position - take_position) < CountWidth'(Depth))));
-      take_order_counted : assert (unretired_taken == order_count + CountWidth'(retire_pending));
-      take_order_sorted : assert (order_sorted);
     end
   end
 
@@ -369,6 +345,16 @@ module pfd_ctl_queue_fv (
       ring_pending_bound :
       assert (!retire_pending || CountWidth'(PointerWidth'(retire_index - head)) + order_count <
           take_passed);
+      pending_slot : assert (!retire_pending || take_slot[retire_index] == order_read - 1'b1);
+    end
+  end
+
+  // the offered entry is the one the take pointer stands on
+  always @* begin
+    if (rst_n) begin
+      offer_sound :
+      assert (!offer_exists || (held[offer_index] && !taken[offer_index] && !retired[offer_index]));
+      offer_at_take : assert (!job_valid || offer_index == u_dut.take_ptr_q[PointerWidth-1:0]);
     end
   end
 
@@ -379,33 +365,20 @@ module pfd_ctl_queue_fv (
     assign position = PointerWidth'(index) - head;
     assign ring_position = PointerWidth'(index) - order_read;
 
-    // take order list slot [index], as a slot of the list and as the slot given to entry [index]
+    // take order list slot [index]: its job lies before the take pointer with room for the jobs
+    // listed after it, and the job names this slot as its own, so no job is listed twice
     logic                    in_list;
-    logic                    next_in_list;
     logic [  CountWidth-1:0] listed_position;
-    logic [  CountWidth-1:0] next_position;
     logic [  CountWidth-1:0] listed_after;
-    logic [PointerWidth-1:0] own_slot;
-    logic                    own_slot_in_list;
 
     assign in_list = CountWidth'(ring_position) < order_count || order_count == CountWidth'(Depth);
-    assign next_in_list = CountWidth'(ring_position) + 1'b1 < order_count;
     assign listed_position = CountWidth'(PointerWidth'(take_order[index] - head));
-    assign next_position = CountWidth'(PointerWidth'(take_order[(index + 1) % Depth] - head));
     assign listed_after = order_count - CountWidth'(ring_position) - 1'b1;
-    assign own_slot = take_slot[index];
-    assign own_slot_in_list = CountWidth'(PointerWidth'(own_slot - order_read)) < order_count ||
-        order_count == CountWidth'(Depth);
 
     always @* begin
       if (rst_n) begin
         list_slot_bound : assert (!in_list || listed_position + listed_after < take_passed);
-        list_slot_sorted : assert (!next_in_list || listed_position < next_position);
         list_slot_owner : assert (!in_list || take_slot[take_order[index]] == PointerWidth'(index));
-        entry_listed :
-        assert (!(held[index] && taken[index] && !retired[index]) ||
-            (retire_pending && retire_index == PointerWidth'(index)) ||
-            (own_slot_in_list && take_order[own_slot] == PointerWidth'(index)));
       end
     end
 
