@@ -55,6 +55,7 @@ module pfd_ctl_queue_fv (
   logic [PFD_STATUS_W-1:0] status_tdata;
   logic                    status_tlast;
   logic                    record_sent;
+  logic [             3:0] record_code;
 
   pfd_ctl_queue u_dut (
       .clk              (clk),
@@ -88,7 +89,8 @@ module pfd_ctl_queue_fv (
       .status_tready    (status_tready),
       .status_tdata     (status_tdata),
       .status_tlast     (status_tlast),
-      .record_sent      (record_sent)
+      .record_sent      (record_sent),
+      .record_code      (record_code)
   );
 
   // reference queue of the accepted pushes, each until its record has left
@@ -104,6 +106,7 @@ module pfd_ctl_queue_fv (
 
   // jobs taken by pfd_sch and not yet retired, in take order
   logic [PointerWidth-1:0] take_order          [Depth];
+  logic [PointerWidth-1:0] take_slot           [Depth];
   logic [PointerWidth-1:0] order_read;
   logic [PointerWidth-1:0] order_write;
   logic [  CountWidth-1:0] order_count;
@@ -195,6 +198,7 @@ module pfd_ctl_queue_fv (
       if (take_here) begin
         taken[offer_index]      <= 1'b1;
         take_order[order_write] <= offer_index;
+        take_slot[offer_index]  <= order_write;
         order_write             <= order_write + 1'b1;
       end
       order_count <= order_count + CountWidth'(take_here) - CountWidth'(retire_valid);
@@ -274,56 +278,32 @@ module pfd_ctl_queue_fv (
   end
 
   // induction strengthening, the queue registers follow the reference
+  logic [  CountWidth-1:0] take_passed;
   logic [PointerWidth-1:0] take_position;
 
-  assign take_position = u_dut.take_ptr_q - head;
+  assign take_passed   = CountWidth'(u_dut.take_ptr_q - u_dut.head_q);
+  assign take_position = PointerWidth'(take_passed);
 
-  // the take pointer sits after every taken job and before every job still to be offered, where a
-  // full queue whose jobs have all been passed has the pointer one lap ahead
-  logic [1:0] take_order_ok;
+  // the take pointer sits after every taken job and before every job still to be offered, and
+  // never past the newest job, also when it has passed all of a full queue
+  logic take_order_ok;
 
   always @* begin
-    take_order_ok = 2'b11;
+    take_order_ok = take_passed <= jobs;
     for (int index = 0; index < Depth; index++) begin
       if (held[index]) begin
-        if (PointerWidth'(PointerWidth'(index) - head) < take_position) begin
-          take_order_ok[0] = take_order_ok[0] && (taken[index] || retired[index]);
+        if (CountWidth'(PointerWidth'(PointerWidth'(index) - head)) < take_passed) begin
+          take_order_ok = take_order_ok && (taken[index] || retired[index]);
         end else begin
-          take_order_ok[0] = take_order_ok[0] && !taken[index];
+          take_order_ok = take_order_ok && !taken[index];
         end
-        take_order_ok[1] = take_order_ok[1] && (taken[index] || retired[index]);
       end
-    end
-    if (jobs != CountWidth'(Depth) && CountWidth'(take_position) > jobs) begin
-      take_order_ok[0] = 1'b0;
     end
   end
 
-  // taken jobs sit in the take order list by queue position, each once
-  logic [  CountWidth-1:0] unretired_taken;
   logic [PointerWidth-1:0] offer_position;
 
   assign offer_position = offer_index - head;
-  logic order_sorted;
-
-  always @* begin
-    unretired_taken = '0;
-    for (int index = 0; index < Depth; index++) begin
-      unretired_taken = unretired_taken + CountWidth'(held[index] && taken[index] && !retired[index]);
-    end
-    order_sorted = 1'b1;
-    for (int slot = 0; slot < Depth - 1; slot++) begin
-      if (CountWidth'(slot + 1) < order_count) begin
-        order_sorted = order_sorted &&
-            PointerWidth'(take_order[PointerWidth'(order_read + slot)] - head) <
-            PointerWidth'(take_order[PointerWidth'(order_read + slot + 1)] - head);
-      end
-    end
-    if (retire_pending && order_count != '0) begin
-      order_sorted = order_sorted && PointerWidth'(retire_index - head) <
-          PointerWidth'(take_order[order_read] - head);
-    end
-  end
 
   always @* begin
     if (rst_n) begin
@@ -331,16 +311,15 @@ module pfd_ctl_queue_fv (
       assert (!offer_exists || (take_position <= offer_position &&
           (offer_index != offer_last || CountWidth'(offer_wait) +
           CountWidth'(offer_position - take_position) < CountWidth'(Depth))));
-      take_order_counted : assert (unretired_taken == order_count + CountWidth'(retire_pending));
-      take_order_sorted : assert (order_sorted);
     end
   end
 
   always @* begin
     if (rst_n) begin
       pointers_in_step :
-      assert (u_dut.head_q == head && u_dut.tail_q == tail && u_dut.count_q == jobs &&
-          jobs <= CountWidth'(Depth) && PointerWidth'(jobs) == PointerWidth'(tail - head));
+      assert (u_dut.head_q[PointerWidth-1:0] == head && u_dut.tail_q[PointerWidth-1:0] == tail &&
+          CountWidth'(u_dut.tail_q - u_dut.head_q) == jobs && jobs <= CountWidth'(Depth) &&
+          PointerWidth'(jobs) == PointerWidth'(tail - head));
       ring_in_step :
       assert (u_dut.ring_write_q == order_write &&
           u_dut.ring_read_q == order_read - PointerWidth'(retire_pending) &&
@@ -350,12 +329,32 @@ module pfd_ctl_queue_fv (
       assert (!retire_pending || (u_dut.retire_index == retire_index &&
           u_dut.retire_code_q == retire_pending_code && held[retire_index] && taken[retire_index] &&
           !retired[retire_index]));
-      take_pointer_in_order :
-      assert (take_order_ok[0] || (jobs == CountWidth'(Depth) &&
-          take_position == '0 && take_order_ok[1]));
+      take_pointer_in_order : assert (take_order_ok);
       record_in_step :
       assert (u_dut.record_valid_q == (status_tvalid) && u_dut.record_beat_q == beat &&
           (u_dut.record_valid_q || beat == 2'd0));
+      // an aborted job at the head is passed by the take pointer before its record can leave
+      record_behind_take : assert (!status_tvalid || take_passed != '0);
+    end
+  end
+
+  // the pending retirement sits before the list, and after it come as many taken jobs as the list
+  // holds, all before the take pointer
+  always @* begin
+    if (rst_n) begin
+      ring_pending_bound :
+      assert (!retire_pending || CountWidth'(PointerWidth'(retire_index - head)) + order_count <
+          take_passed);
+      pending_slot : assert (!retire_pending || take_slot[retire_index] == order_read - 1'b1);
+    end
+  end
+
+  // the offered entry is the one the take pointer stands on
+  always @* begin
+    if (rst_n) begin
+      offer_sound :
+      assert (!offer_exists || (held[offer_index] && !taken[offer_index] && !retired[offer_index]));
+      offer_at_take : assert (!job_valid || offer_index == u_dut.take_ptr_q[PointerWidth-1:0]);
     end
   end
 
@@ -365,6 +364,23 @@ module pfd_ctl_queue_fv (
 
     assign position = PointerWidth'(index) - head;
     assign ring_position = PointerWidth'(index) - order_read;
+
+    // take order list slot [index]: its job lies before the take pointer with room for the jobs
+    // listed after it, and the job names this slot as its own, so no job is listed twice
+    logic                    in_list;
+    logic [  CountWidth-1:0] listed_position;
+    logic [  CountWidth-1:0] listed_after;
+
+    assign in_list = CountWidth'(ring_position) < order_count || order_count == CountWidth'(Depth);
+    assign listed_position = CountWidth'(PointerWidth'(take_order[index] - head));
+    assign listed_after = order_count - CountWidth'(ring_position) - 1'b1;
+
+    always @* begin
+      if (rst_n) begin
+        list_slot_bound : assert (!in_list || listed_position + listed_after < take_passed);
+        list_slot_owner : assert (!in_list || take_slot[take_order[index]] == PointerWidth'(index));
+      end
+    end
 
     always @* begin
       if (rst_n) begin
