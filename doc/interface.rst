@@ -93,7 +93,8 @@ with that port. For that job, a framer
   beat for the next job.
 
 A port with no job to serve discards whole blocks without backpressure, so a job must be pushed
-before the first start beat of its block. A framer applies backpressure only while it has a block
+before the first start beat of its block. While CTRL.enable is clear, every port discards whole
+blocks in the same way and binds none. A framer applies backpressure only while it has a block
 to capture and no free sample slot (estimate slot for the estimates port). Two sample slots and
 two estimate slots exist, so one block can be received while the previous block is processed.
 
@@ -104,10 +105,10 @@ and after any framing error a framer discards beats until the next valid start b
 Bit packets
 -----------
 
-Every active user of a completed job produces one packet on ``m_axis_bits``: a header word and
-then the payload words. The payload is the user's message without the CRC field (1,006 bits for
-QPSK), bit ``i`` of the payload in bit ``i mod 32`` of payload word ``i / 32``, with the last word
-padded with zeros.
+Every active user of a completed job produces one packet on ``m_axis_bits``: a header word and then
+the payload words. The payload is the user's message without the CRC field (1,006 bits in 32 words
+for QPSK, 3,050 bits in 96 words for 16-QAM), bit ``i`` of the payload in bit ``i mod 32`` of
+payload word ``i / 32``, with the last word padded with zeros.
 
 =========== ========== ==================================================
 header bits field      meaning
@@ -174,13 +175,14 @@ Registers
 
 All registers are 32 bits wide at word-aligned byte addresses. Partial writes (``wstrb`` other
 than ``4'hf``) and accesses to unmapped addresses complete with SLVERR and change nothing. Writes
-to read-only registers are ignored with OKAY. Reserved bits read as zero.
+to read-only registers are ignored with OKAY. Reads of write-only registers return zero with
+OKAY. Reserved bits read as zero.
 
 ======= ============= ==== =========================================================
 address name          type contents
 ======= ============= ==== =========================================================
 0x000   ID            RO   0x50464445
-0x004   CTRL          RW   bit 0 enable: the framers accept blocks only while set
+0x004   CTRL          RW   bit 0 enable: start beats bind blocks only while set
 0x008   STATUS        RO   4:0 jobs in the queue, 8 a job is processing,
                            9 a job is receiving, 16 a table commit is pending
 0x00c   IRQ_STATUS    W1C  0 status record available, 1 push refused, 2 table write
@@ -218,7 +220,8 @@ address name          type contents
 ======= ============= ==== =========================================================
 
 A push is refused with SLVERR, and IRQ_STATUS bit 1 is set, when the queue holds 16 jobs or the
-antenna mask is zero. No job exists then and no status record will follow. Every other push takes
+antenna mask is zero. No job exists then, no status record will follow, and PUSH_COUNT does not
+count it. Every other push takes
 a queue entry. A pushed descriptor is INVALID when any of the following holds: no active user, a
 cap outside 1 to 8 for an active user, a prefix outside 16 to 128, an active user's bank that is
 not valid or whose kind does not fit the user's mode (bit table for QPSK, symbol table for
