@@ -59,12 +59,20 @@
     repeat (cycles) @(negedge clk);
   endtask
 
-  // testbench state that a reset of the block discards
+  // jobs pushed since the start, whatever resets came between
+  int ctl_jobs_pushed = 0;
+
+  // testbench state that a reset of the block discards; the next take is the next job pushed
   task automatic ctl_forget_traffic();
     for (int port = 0; port < Ports; port++) begin
       port_beats[port].delete();
+      port_owner[port].delete();
       port_go[port] = 1'b0;
     end
+`ifndef TB_TOP_NO_TAPS
+    take_next = ctl_jobs_pushed;
+    retire_next = taken_jobs.size();
+`endif
     packet_now.delete();
     status_word = 0;
     status_valid_noted = 1'b0;
@@ -89,6 +97,7 @@
                                    beat == 0 ? start_tuser(number) : 25'd0,
                                    beat == length - 1
                                    });
+        port_owner[port].push_back(-1);
       end
     end
   endtask
@@ -246,6 +255,7 @@
         write_expect(register_address[ctl_line], register_data[ctl_line], 4'hf, RespOkay);
         if (register_address[ctl_line] == AddrPush) begin
           pushes++;
+          ctl_jobs_pushed++;
           pushed = 1'b1;
           $display("%0d: job %0d pushed", cycle, pushes);
         end
@@ -292,6 +302,7 @@
       if ((port == EstPort) ? estimates : antennas) begin
         for (int index = 0; index < ctl_block_count[port][job]; index++) begin
           port_beats[port].push_back(port_file[port][ctl_block_first[port][job]+index]);
+          port_owner[port].push_back(port_owner_file[port][ctl_block_first[port][job]+index]);
         end
         port_go[port] = 1'b1;
       end
