@@ -693,10 +693,10 @@
     case (kind)
       "sample": return "u_fft.u_slots.g_ram[";
       "estimate": return "u_sch.u_estfrm.g_slot[";
-      "r": return "u_sch.u_buf.g_stream[0].";
-      "vbar": return "u_sch.u_buf.g_stream[4].";
-      "y": return "u_sch.u_buf.u_y_ram.";
-      "soft": return "u_sch.u_buf.g_soft[";
+      "r": return "u_sch.u_buf.u_spectra.g_stream[0].";
+      "vbar": return "u_sch.u_buf.u_spectra.g_stream[4].";
+      "y": return "u_sch.u_buf.u_ybuf.u_y_ram.";
+      "soft": return "u_sch.u_buf.u_soft.g_soft[";
       "metric": return "u_ilv.g_lane[0].u_lane.g_buf[";
       "softvalue": return "u_ilv.g_lane[0].u_soft.g_buf[";
       "hard": return "u_dec.g_lane[0].u_hd.g_buffer[";
