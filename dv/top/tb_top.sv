@@ -210,6 +210,7 @@ module tb_top;
       .dec_ext_valid        (u_dut.dec_ext_valid),
       .dec_ext_step         (u_dut.dec_ext_step),
       .dec_ext_data         (u_dut.dec_ext_data),
+      .dec_app_data         (u_dut.dec_app_data),
       .dec_ext_user         (u_dut.dec_ext_user),
       .dec_ext_last         (u_dut.dec_ext_last),
       .dec_done_valid       (u_dut.dec_done_valid),

@@ -62,6 +62,7 @@ module tb_top_taps #(
     input logic [            1:0] dec_ext_valid,
     input logic [           19:0] dec_ext_step,
     input logic [           31:0] dec_ext_data,
+    input logic [          319:0] dec_app_data,
     input logic [            5:0] dec_ext_user,
     input logic [            1:0] dec_ext_last,
     input logic [            1:0] dec_done_valid,
@@ -108,6 +109,7 @@ module tb_top_taps #(
   localparam int MaxJobs = 64;
   localparam int MaxIterations = 8;
   localparam int PrintLimit = 4;
+  localparam int AppWidth = 160;
 
   // tap streams
   localparam int TapR = 0;
@@ -132,7 +134,8 @@ module tb_top_taps #(
   localparam int TapVbar = 19;
   localparam int TapOrder = 20;
   localparam int TapRetire = 21;
-  localparam int Taps = 22;
+  localparam int TapApp = 22;
+  localparam int Taps = 23;
 
   string tap_name[Taps] = '{
       "R spectrum (fft_fwd_data)",
@@ -156,7 +159,8 @@ module tb_top_taps #(
       "gather (ilv_gather_data)",
       "soft spectrum Vbar (fft_fwd_data)",
       "stream framing and order",
-      "retirement (sch_retire_*)"
+      "retirement (sch_retire_*)",
+      "a posteriori values (dec_app_data)"
   };
 
   int tap_checks[Taps];
@@ -177,6 +181,7 @@ module tb_top_taps #(
   bit job_taps[MaxJobs];
   bit job_abort[MaxJobs];
   int job_iterations[MaxJobs];
+  logic [7:0] job_modes[MaxJobs];
   logic [7:0] job_iteration_users[MaxJobs][MaxIterations+1];
 
   // the job whose blocks the engines work on
@@ -225,6 +230,37 @@ module tb_top_taps #(
     return count;
   endfunction
 
+  // user modes of each pushed job, from the descriptor writes in regs.txt (DESC2 to DESC5, PUSH)
+  task automatic load_modes();
+    string line;
+    string kind;
+    int fd;
+    int pushed = 0;
+    logic [11:0] address;
+    logic [31:0] data;
+    logic [7:0] modes = 8'd0;
+    fd = $fopen({vector_dir, "/regs.txt"}, "r");
+    if (fd == 0) return;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if ($sscanf(line, "%s %h %h", kind, address, data) != 3 || kind != "W") continue;
+      if (address >= 12'h028 && address <= 12'h034) begin
+        modes[2*((address-12'h028)/4)]   = data[8];
+        modes[2*((address-12'h028)/4)+1] = data[24];
+      end
+      if (address == 12'h038 && pushed < MaxJobs) begin
+        job_modes[pushed] = modes;
+        pushed++;
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic bit qam_user(input int user);
+    return current >= 0 && job_modes[current][user];
+  endfunction
+
   // job list and expected totals
   task automatic load_jobs();
     string line;
@@ -236,6 +272,8 @@ module tb_top_taps #(
     int antennas;
     int prefix;
     if (!$value$plusargs("vectors=%s", vector_dir)) return;
+    for (int job = 0; job < MaxJobs; job++) job_modes[job] = 8'd0;
+    load_modes();
     fd = $fopen({vector_dir, "/jobs.txt"}, "r");
     if (fd == 0) return;
     while ($fgets(
@@ -281,6 +319,7 @@ module tb_top_taps #(
           tap_expected[TapLlr] += Beats * running;
           tap_expected[TapDecIn] += Positions * running;
           tap_expected[TapExt] += Positions * running;
+          tap_expected[TapApp] += Positions * running;
           tap_expected[TapSoft] += Positions * running;
           tap_expected[TapVar] += running;
         end
@@ -321,6 +360,8 @@ module tb_top_taps #(
   int code_loaded[Users];
   logic [7:0] ext_expected[Users][CodeBits];
   int ext_loaded[Users];
+  logic [AppWidth-1:0] app_expected[Users][Positions];
+  int app_loaded[Users];
   logic [15:0] soft_expected[Users][CodeBits];
   int soft_loaded[Users];
   logic [15:0] var_expected[Users];
@@ -389,6 +430,7 @@ module tb_top_taps #(
       llr_loaded[user] = 0;
       code_loaded[user] = 0;
       ext_loaded[user] = 0;
+      app_loaded[user] = 0;
       soft_loaded[user] = 0;
       var_loaded[user] = 0;
       crc_loaded[user] = 0;
@@ -549,15 +591,24 @@ module tb_top_taps #(
     llr_loaded[user]   = iteration;
   endtask
 
+  // a 16-QAM step holds MI and MQ of its code symbol, kept here as the two values of the step
   task automatic load_code(input int user, input int iteration, output bit ok);
     logic [7:0] data[CodeBits];
+    logic [15:0] symbols[Positions];
     ok = 1'b1;
     if (code_loaded[user] == iteration) return;
     if (!file_exists(user_path(iteration, user, "llr_code.hex"))) begin
       ok = !missing_once(TapDecIn, user, iteration, code_loaded[user]);
       return;
     end
-    $readmemh(user_path(iteration, user, "llr_code.hex"), data);
+    if (qam_user(user)) begin
+      $readmemh(user_path(iteration, user, "llr_code.hex"), symbols);
+      for (int step = 0; step < Positions; step++) begin
+        {data[2*step+1], data[2*step]} = symbols[step];
+      end
+    end else begin
+      $readmemh(user_path(iteration, user, "llr_code.hex"), data);
+    end
     code_expected[user] = data;
     code_loaded[user]   = iteration;
   endtask
@@ -575,15 +626,37 @@ module tb_top_taps #(
     ext_loaded[user]   = iteration;
   endtask
 
+  task automatic load_app(input int user, input int iteration, output bit ok);
+    logic [AppWidth-1:0] data[Positions];
+    ok = 1'b1;
+    if (app_loaded[user] == iteration) return;
+    if (!file_exists(user_path(iteration, user, "app.hex"))) begin
+      ok = !missing_once(TapApp, user, iteration, app_loaded[user]);
+      return;
+    end
+    $readmemh(user_path(iteration, user, "app.hex"), data);
+    app_expected[user] = data;
+    app_loaded[user]   = iteration;
+  endtask
+
+  // a 16-QAM step holds the soft symbol {im, re} of its code symbol
   task automatic load_soft(input int user, input int iteration, output bit ok);
     logic [15:0] data[CodeBits];
+    logic [31:0] symbols[Positions];
     ok = 1'b1;
     if (soft_loaded[user] == iteration) return;
     if (!file_exists(user_path(iteration, user, "soft.hex"))) begin
       ok = !missing_once(TapSoft, user, iteration, soft_loaded[user]);
       return;
     end
-    $readmemh(user_path(iteration, user, "soft.hex"), data);
+    if (qam_user(user)) begin
+      $readmemh(user_path(iteration, user, "soft.hex"), symbols);
+      for (int step = 0; step < Positions; step++) begin
+        {data[2*step+1], data[2*step]} = symbols[step];
+      end
+    end else begin
+      $readmemh(user_path(iteration, user, "soft.hex"), data);
+    end
     soft_expected[user] = data;
     soft_loaded[user]   = iteration;
   endtask
@@ -903,15 +976,39 @@ module tb_top_taps #(
             user = int'(dec_ext_user[3*lane+:3]);
             iteration = ext_done[user] + 1;
             step = int'(dec_ext_step[10*lane+:10]);
-            load_ext(user, iteration, ok);
-            if (ok && tally(
-                    TapExt,
-                    dec_ext_data[16*lane+:16] === {ext_expected[user][2*step+1], ext_expected[user][2*step]}
-                )) begin
-              $display(
-                  "ERROR %0d taps: lane %0d iteration %0d user %0d step %0d: X %h, expected %h",
-                  cycle, lane, iteration, user, step, dec_ext_data[16*lane+:16], {
-                  ext_expected[user][2*step+1], ext_expected[user][2*step]});
+
+            // a 16-QAM user has a posteriori values and zero extrinsic values, QPSK the reverse
+            if (qam_user(user)) begin
+              if (tally(TapExt, dec_ext_data[16*lane+:16] === 16'd0)) begin
+                $display(
+                    "ERROR %0d taps: lane %0d iteration %0d user %0d step %0d: X %h of a 16-QAM user, expected zero",
+                    cycle, lane, iteration, user, step, dec_ext_data[16*lane+:16]);
+              end
+              load_app(user, iteration, ok);
+              if (ok && tally(
+                      TapApp, dec_app_data[AppWidth*lane+:AppWidth] === app_expected[user][step]
+                  )) begin
+                $display(
+                    "ERROR %0d taps: lane %0d iteration %0d user %0d step %0d: P %h, expected %h",
+                    cycle, lane, iteration, user, step, dec_app_data[AppWidth*lane+:AppWidth],
+                    app_expected[user][step]);
+              end
+            end else begin
+              load_ext(user, iteration, ok);
+              if (ok && tally(
+                      TapExt,
+                      dec_ext_data[16*lane+:16] === {ext_expected[user][2*step+1], ext_expected[user][2*step]}
+                  )) begin
+                $display(
+                    "ERROR %0d taps: lane %0d iteration %0d user %0d step %0d: X %h, expected %h",
+                    cycle, lane, iteration, user, step, dec_ext_data[16*lane+:16], {
+                    ext_expected[user][2*step+1], ext_expected[user][2*step]});
+              end
+              if (tally(TapApp, dec_app_data[AppWidth*lane+:AppWidth] === '0)) begin
+                $display(
+                    "ERROR %0d taps: lane %0d iteration %0d user %0d step %0d: P %h of a QPSK user, expected zero",
+                    cycle, lane, iteration, user, step, dec_app_data[AppWidth*lane+:AppWidth]);
+              end
             end
             soft_pending[lane].push_back(16 * user + iteration);
             ext_beats[lane]++;

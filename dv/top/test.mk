@@ -23,7 +23,14 @@ TOP_TESTS := eight-users:top_eight_users_cap1 \
 	perm-banks:top_perm_banks \
 	reset-ports:top_reset_ports \
 	registers-irq:top_registers \
-	parity:top_parity
+	parity:top_parity \
+	qam-mixed:top_qam_mixed \
+	qam-one-early:top_qam_one_early \
+	qam-all-early:top_qam_all_early \
+	qam-cap1:top_qam_cap1 \
+	qam-cap8:top_qam_cap8 \
+	qam-back-to-back:top_qam_back_to_back \
+	qam-zero-user:top_qam_zero_user
 
 # extra testbench arguments per test; the targets are the requirements' cycle counts
 TOP_ARGS_unqueued-block := +unqueued_block
