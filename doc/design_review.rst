@@ -20,11 +20,11 @@ DR-2    high     A 2-antenna job leaves block k on ports 2      Block numbers, a
 DR-3    high     Reset at beat 600 of a block. Neither tlast    Start flag and block number on every first    top-reset-mid-traffic-sim
                  nor the estimates port can tell a mid-block    beat. After reset or a framing error a
                  beat from a first beat.                        framer discards up to the next start beat.
-DR-4    high     User 3 is QPSK in one job and 16-QAM in the    16 permutation banks with kind and valid      planned: 16-QAM tests
-                 next, which is pushed while the first still    flags, one named per user. Writes to a bank
+DR-4    high     User 3 is QPSK in one job and 16-QAM in the    16 permutation banks with kind and valid      top-qam-back-to-back-sim,
+                 next, which is pushed while the first still    flags, one named per user. Writes to a bank   top-perm-banks-sim
                  deinterleaves with the old table.              or trellis table in use are refused.
-DR-5    high     Queue full, the uplink stops, abort-all.       A job aborted before it binds retires at      planned: abort tests
-                 Fourteen aborted jobs wait for blocks that     once in order. An input watchdog covers
+DR-5    high     Queue full, the uplink stops, abort-all.       A job aborted before it binds retires at      top-queue-full-abort-sim
+                 Fourteen aborted jobs wait for blocks that     once in order. An input watchdog covers       (watchdog not built)
                  never come and every push is refused.          blocks that never start.
 DR-6    high     A parity error in a permutation table during   The damaged direction is rebuilt from the     planned: parity tests
                  one block; the next block names the same bank  intact one with the load logic while jobs

@@ -34,8 +34,9 @@ termination on a CRC-16. It is written in Verilog-2005 for one 333 MHz clock on 
 
 What runs today, bit-exact against the bit-true model in both simulators:
 
-- QPSK users with the rate-1/2 (5,7) code and a 2,048-bit interleaver per user, up to 8 users on
-  any set of 1 to 4 antennas, with a 16- to 128-symbol prefix.
+- QPSK users with the rate-1/2 (5,7) code and a 2,048-bit interleaver, and 16-QAM users with the
+  rate-3/4 four-state trellis code, set-partitioned labels and a 1,024-symbol interleaver, mixed in
+  one block, up to 8 users on any set of 1 to 4 antennas, with a 16- to 128-symbol prefix.
 - Up to 8 detector-decoder iterations per user with the iteration barrier, soft-symbol feedback,
   interference cancellation and bias, and per-user early termination on the CRC-16. A user whose
   gain is zero is always reported as failed.
@@ -44,13 +45,20 @@ What runs today, bit-exact against the bit-true model in both simulators:
 - Block numbers with an 8-bit check on every input port, prefix removal, length checks
   (MALFORMED), MISSING blocks, discard of stale and unused blocks and of blocks that arrive with no
   job queued, and resynchronization at the next start beat after reset.
-- A 16-entry job queue with descriptor validation, INVALID jobs retired in order, exactly one
-  status record per pushed job in push order, and the counters.
-- 16 permutation banks loaded over AXI4-Lite, each with its inverse built and checked on commit.
-- A pivot floor on the solver with clamps counted per job, symmetric LLR saturation, and soft
-  symbol variance held within 0 and 1.
+- A 16-entry job queue with descriptor validation, refusal of pushes to a full queue or with no
+  antenna, INVALID jobs retired in order, abort of jobs not yet taken, exactly one status record
+  per pushed job in push order, the interrupt and the counters. Status word 3 counts the cycles
+  from the job's last accepted input beat to its retirement.
+- 16 permutation banks of either kind in one wide macro each, loaded over AXI4-Lite, with the
+  inverse built and checked on commit and a direction damaged by a parity error rebuilt from the
+  other. Two trellis tables of up to 16 states and 8 branches per state with parallel
+  transitions. Writes to a table that a queued or active job uses are refused.
+- Parity on every buffer. A parity error ends the job with status PARITY.
+- No port accepts a transfer during reset, and every port accepts in the first cycle after it.
+- A pivot floor on the solver with clamps counted per job, symmetric LLR and metric saturation, and
+  soft-symbol variance held within 0 and Es.
 
-16-QAM, abort of a taken job, the watchdogs and the handling of parity errors are not built yet;
+Abort of a job already taken by the scheduler and the watchdogs are not built yet;
 `doc/known_issues.rst` lists them with every other known issue.
 
 ## Documents
