@@ -848,8 +848,18 @@ the cycle of the previous gather's last beat and before the first beat of its ow
 starts once every user of the iteration is decided and every gather has started in the forward
 engine, and it reads behind the last one. When no user goes on, the job waits until at least 3
 cycles after the last decision and ``dec_bits_idle`` is high, and retires with OK, or CRC when any
-active user failed, without waiting for gathers in vain. A parity error seen while the job is
-processed makes its code PARITY, and its packets are still sent.
+active user failed, without waiting for gathers in vain.
+
+A parity error seen while the job is processed makes its code PARITY and is recorded in a register
+in the next cycle. From then on every decision of the job drops its block (``sch_rel_send`` low),
+so no further packet of the job is released. Releases, gathers, passes and the retirement go on as
+for a clean job, so the lanes and gathers drain as usual and the next job is not affected. The
+record is not bypassed into the decision register, to keep the OR of every unit's ``perr`` out of
+that path. A decision made in the cycle of the error (the cycle of its ``dec_done_valid``) or
+earlier therefore keeps its packet, and leaves on ``sch_rel_*`` no later than one cycle after the
+error. Decisions made from the next cycle on are dropped. A packet released before the error is
+sent whole, even when ``pfd_dec`` starts it after the error behind the other lane's packet or
+under backpressure.
 
 The figures below come from a run of the whole block with 8 QPSK users on 4 antennas and caps of
 2, with random samples and estimates, so every user ran to its cap.

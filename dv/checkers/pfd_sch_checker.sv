@@ -29,6 +29,9 @@ module pfd_sch_checker (
     input logic       sch_tz_last,
     input logic [1:0] dec_done_valid,
     input logic [1:0] sch_rel_valid,
+    input logic [1:0] sch_rel_send,
+    input logic       parity_event,
+    input logic       sch_busy_proc,
     input logic       sch_ctx_valid,
     input logic       sch_slot_release,
     input logic       sch_bind_valid
@@ -142,6 +145,28 @@ module pfd_sch_checker (
   decision_follows_decode :
   assert property (@(posedge clk) disable iff (!rst_n) sch_rel_valid == $past(dec_done_valid))
   else $error("%m: release decision not one cycle after the decode");
+
+  // parity error of the processing job, cleared between jobs
+  logic job_parity_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_parity_q <= 1'b0;
+    end else if (!sch_busy_proc) begin
+      job_parity_q <= 1'b0;
+    end else if (parity_event) begin
+      job_parity_q <= 1'b1;
+    end
+  end
+
+  // a decision is made in the cycle of dec_done_valid, one cycle before it leaves
+  no_send_after_parity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(job_parity_q) |-> (sch_rel_valid & sch_rel_send) == 2'b00)
+  else $error("%m: packet released after the job's parity error");
+
+  dropped_after_parity :
+  cover property (@(posedge clk) disable iff (!rst_n) $past(job_parity_q) && sch_rel_valid != 2'b00);
 
   // pass beats
   pass_rate :
@@ -419,6 +444,9 @@ bind pfd_sch pfd_sch_checker u_sch_checker (
     .sch_tz_last      (sch_tz_last),
     .dec_done_valid   (dec_done_valid),
     .sch_rel_valid    (sch_rel_valid),
+    .sch_rel_send     (sch_rel_send),
+    .parity_event     (parity_event),
+    .sch_busy_proc    (sch_busy_proc),
     .sch_ctx_valid    (sch_ctx_valid),
     .sch_slot_release (sch_slot_release),
     .sch_bind_valid   (sch_bind_valid)

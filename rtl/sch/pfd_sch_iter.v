@@ -4,6 +4,7 @@ module pfd_sch_iter (
     head_desc,
     job_begin,
     job_active,
+    job_parity,
     pass_start,
     iteration,
     fft_fwd_idle,
@@ -63,6 +64,7 @@ module pfd_sch_iter (
   input wire [PFD_DESC_W-1:0] head_desc;
   input wire job_begin;
   input wire job_active;
+  input wire job_parity;
   input wire pass_start;
   input wire [ITER_W-1:0] iteration;
   input wire fft_fwd_idle;
@@ -258,6 +260,8 @@ module pfd_sch_iter (
     end
   end
 
+  // a job with a recorded parity error drops every later block, and the user state below still
+  // follows lane_release so that the lanes and gathers drain as for a clean job
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_rel_valid  <= {LANES{1'b0}};
@@ -267,7 +271,7 @@ module pfd_sch_iter (
       sch_rel_valid <= dec_done_valid;
       for (lane = 0; lane < LANES; lane = lane + 1) begin
         if (dec_done_valid[lane]) begin
-          sch_rel_send[lane] <= lane_release[lane];
+          sch_rel_send[lane] <= lane_release[lane] && !job_parity;
           sch_rel_header[lane*PFD_BITS_W+:PFD_BITS_W] <= {
             15'd0,
             job_modes[lane_user[lane]],

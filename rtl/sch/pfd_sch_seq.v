@@ -353,6 +353,7 @@ module pfd_sch_seq (
       .head_desc       (head_desc),
       .job_begin       (job_begin),
       .job_active      (proc_q != P_IDLE),
+      .job_parity      (parity_q),
       .pass_start      (pass_start),
       .iteration       (iteration_q),
       .fft_fwd_idle    (fft_fwd_idle),
