@@ -787,6 +787,253 @@
     read_expect(AddrStatus, 32'd0, 32'h0001_031f, "STATUS after the last record");
   endtask
 
+  // permutation banks: one damaged direction rebuilt from the other, and both directions damaged
+  localparam int CtlLaneBank = 3;
+  localparam int CtlGatherBank = 5;
+  localparam int CtlBrokenBank = 7;
+  localparam int CtlTableWords = 128;
+  localparam logic [31:0] CtlRebuildIrqMask = 32'h0000_000f;
+
+  // a PARITY record, and only packets that the model would send
+  task automatic ctl_expect_parity(input int job);
+    int key;
+    status_expected[PFD_STATUS_BEATS*job] =
+        (status_expected[PFD_STATUS_BEATS*job] & ~32'h0000_0f00) | 32'(PFD_ST_PARITY) << 8;
+    status_mask[PFD_STATUS_BEATS*job+1] = 32'h0000_00ff;
+    status_mask[PFD_STATUS_BEATS*job+2] = 32'd0;
+    status_mask[PFD_STATUS_BEATS*job+3] = 32'd0;
+    for (int user = 0; user < 8; user++) begin
+      key = 8 * job_tag[job] + user;
+      if (packet_start.exists(key)) begin
+        aborted_start[key]  = packet_start[key];
+        aborted_length[key] = packet_length[key];
+        packet_start.delete(key);
+      end
+    end
+    job_packets_expected[job] = 0;
+    job_inject[job] = "abort";
+  endtask
+
+  // an INVALID record as the model writes one, and no packet
+  task automatic ctl_expect_invalid(input int job);
+    int word = PFD_STATUS_BEATS * job;
+    status_expected[word] =
+        (status_expected[word] & ~32'h0000_0f00) | 32'(PFD_ST_INVALID) << 8;
+    status_expected[word+1] = status_expected[word+1] & 32'h0000_00ff;
+    status_expected[word+2] = 32'd0;
+    status_expected[word+3] = 32'd0;
+    for (int index = 0; index < PFD_STATUS_BEATS; index++) status_mask[word+index] = 32'hffff_ffff;
+    for (int user = 0; user < 8; user++) packet_start.delete(8 * job_tag[job] + user);
+    job_packets_expected[job] = 0;
+  endtask
+
+  // packets of a job that start later than the slack after the cycle, or at all with no cycle
+  function automatic int ctl_late_packets(input int job, input int first_header,
+                                          input int error_cycle);
+    int late = 0;
+    for (int header = first_header; header < ctl_header_tag.size(); header++) begin
+      if (ctl_header_tag[header] == job_tag[job] &&
+          (error_cycle < 0 || ctl_header_cycle[header] - error_cycle > CtlDetectSlack)) begin
+        $display("job tag %02x: a packet starts at cycle %0d", job_tag[job], ctl_header_cycle[header]);
+        late++;
+      end
+    end
+    return late;
+  endfunction
+
+  // the job's blocks with the job as owner of their beats, for status word 3
+  task automatic ctl_rebuild_send(input int job);
+    int index;
+    for (int port = 0; port < Ports; port++) begin
+      for (int beat = 0; beat < ctl_block_count[port][job]; beat++) begin
+        index = ctl_block_first[port][job] + beat;
+        port_beats[port].push_back(port_file[port][index]);
+        port_owner[port].push_back(port_owner_file[port][index]);
+      end
+      port_go[port] = 1'b1;
+    end
+  endtask
+
+  // IRQ_STATUS bits 0 to 3 and irq with only bit 3 enabled, then every bit cleared
+  task automatic ctl_rebuild_irq(input logic [31:0] expected, input string what);
+    repeat (2) @(negedge clk);
+    read_expect(AddrIrqStatus, expected, CtlRebuildIrqMask, {"IRQ_STATUS ", what});
+    check(irq === expected[CtlIrqParity], $sformatf(
+          "%s: irq %b with IRQ_STATUS bit 3 expected %b", what, irq, expected[CtlIrqParity]));
+    write_expect(AddrIrqStatus, 32'h0000_007f, 4'hf, RespOkay);
+  endtask
+
+  // Flips bit 0 of the word returned by the given read of the bank after this call, and checks
+  // after the job's record that the word lies in the intended direction and that the job sent no
+  // packet that started after the read.
+  task automatic ctl_rebuild_arm(input int job, input int bank, input int read, input bit inverse);
+    ctl_flip_cycle = -1;
+    pfd_ram_flip_pkg::arm($sformatf("u_ilv.u_perm.g_bank[%0d].", bank), read - 1, 1'b0);
+    $display("%0d: job tag %02x: bank %0d flips a bit of its %s direction at read %0d", cycle,
+             job_tag[job], bank, inverse ? "inverse" : "T", read);
+  endtask
+
+  task automatic ctl_rebuild_flip_check(input int job, input int bank, input bit inverse,
+                                        input int first_header);
+    int address = pfd_ram_flip_pkg::flipped_address;
+    int late;
+    check(pfd_ram_flip_pkg::done, $sformatf(
+          "job tag %02x: bank %0d was not read often enough, nothing flipped", job_tag[job], bank));
+    if (pfd_ram_flip_pkg::done) begin
+      $display("%0d: flipped word %0d in %s at cycle %0d", cycle, address,
+               pfd_ram_flip_pkg::flipped_path, ctl_flip_cycle);
+      check((address >= CtlTableWords) == inverse && address < 2 * CtlTableWords, $sformatf(
+            "job tag %02x: the flipped read of bank %0d returned word %0d, outside the %s direction",
+            job_tag[job],
+            bank,
+            address,
+            inverse ? "inverse" : "T"
+            ));
+      late = ctl_late_packets(job, first_header, ctl_flip_cycle);
+      check(late == 0, $sformatf(
+            "PARITY job tag %02x: %0d packets start more than %0d cycles after the damaged read at cycle %0d",
+            job_tag[job],
+            late,
+            CtlDetectSlack,
+            ctl_flip_cycle
+            ));
+    end
+    pfd_ram_flip_pkg::disarm();
+  endtask
+
+  task automatic ctl_rebuild_clean(input int job);
+    ctl_wait_record(job);
+    check(job_packets_got[job] == job_packets_expected[job], $sformatf(
+          "job tag %02x: %0d of %0d packets", job_tag[job], job_packets_got[job],
+          job_packets_expected[job]));
+  endtask
+
+  // Jobs run in pairs: a damaged job and the clean one queued behind it, which names the same
+  // bank and so waits for the rebuild if it reaches the bank before the rebuild ends.
+  task automatic ctl_perm_rebuild_test();
+    logic [31:0] valid;
+    logic [31:0] data;
+    logic [ 1:0] response;
+    int first_header;
+    int polls;
+    string name;
+    if (job_count != 8) $fatal(1, "the rebuild test needs a case of eight jobs");
+
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    repeat (10) @(negedge clk);
+    ctl_quiet_checks = 1'b1;
+    ctl_release(16'(job_number[0] - 3), AddrCtrl, 32'd1, AddrCtrl, 32'd1);
+    write_expect(AddrIrqEnable, 32'h08, 4'hf, RespOkay);
+    ctl_index_blocks();
+
+    // inverse direction read by a lane
+    first_header = ctl_header_tag.size();
+    ctl_play_job();
+    ctl_play_job();
+    axil_read(AddrPermValid, valid, response);
+    check(valid[CtlLaneBank] && valid[CtlGatherBank] && valid[CtlBrokenBank], $sformatf(
+          "PERM_VALID %h before the first job, banks %0d, %0d and %0d expected valid",
+          valid,
+          CtlLaneBank,
+          CtlGatherBank,
+          CtlBrokenBank
+          ));
+    ctl_expect_parity(0);
+    ctl_rebuild_arm(0, CtlLaneBank, 41, 1'b1);
+    ctl_rebuild_send(0);
+    ctl_rebuild_send(1);
+    ctl_wait_record(0);
+    ctl_rebuild_flip_check(0, CtlLaneBank, 1'b1, first_header);
+    ctl_rebuild_irq(32'h09, "after the damaged inverse direction");
+    read_expect(AddrPermValid, valid, 32'hffff_ffff, "PERM_VALID after one damaged direction");
+    ctl_rebuild_clean(1);
+    ctl_rebuild_irq(32'h01, "after the job on the rebuilt inverse direction");
+    read_expect(AddrPermValid, valid, 32'hffff_ffff, "PERM_VALID after the rebuild");
+
+    // T direction read by the gather, after the lane's 128 reads of the inverse
+    first_header = ctl_header_tag.size();
+    ctl_play_job();
+    ctl_play_job();
+    ctl_expect_parity(2);
+    ctl_rebuild_arm(2, CtlGatherBank, CtlTableWords + 41, 1'b0);
+    ctl_rebuild_send(2);
+    ctl_rebuild_send(3);
+    ctl_wait_record(2);
+    ctl_rebuild_flip_check(2, CtlGatherBank, 1'b0, first_header);
+    ctl_rebuild_irq(32'h09, "after the damaged T direction");
+    read_expect(AddrPermValid, valid, 32'hffff_ffff, "PERM_VALID after one damaged direction");
+    ctl_rebuild_clean(3);
+    ctl_rebuild_irq(32'h01, "after the job on the rebuilt T direction");
+    read_expect(AddrPermValid, valid, 32'hffff_ffff, "PERM_VALID after the rebuild");
+
+    // both directions: a word of T and one of the inverse that the lane reads sixth
+    first_header = ctl_header_tag.size();
+    ctl_play_job();
+    ctl_play_job();
+    ctl_expect_parity(4);
+    ctl_expect_parity(5);
+    u_dut.u_ilv.u_perm.g_bank[7].u_bank.u_ram.g_macros.g_row[0].g_col[0].g_macro.u_macro.mem[5][0] =
+        ~u_dut.u_ilv.u_perm.g_bank[7].u_bank.u_ram.g_macros.g_row[0].g_col[0].g_macro.u_macro.mem[5][0];
+    u_dut.u_ilv.u_perm.g_bank[7].u_bank.u_ram.g_macros.g_row[0].g_col[0].g_macro.u_macro.mem[133][0] =
+        ~u_dut.u_ilv.u_perm.g_bank[7].u_bank.u_ram.g_macros.g_row[0].g_col[0].g_macro.u_macro.mem[133][0];
+    $display("%0d: bank %0d: bit 0 of words 5 and 133 flipped", cycle, CtlBrokenBank);
+    ctl_rebuild_send(4);
+    ctl_rebuild_send(5);
+    ctl_wait_record(4);
+    ctl_wait_record(5);
+    check(ctl_late_packets(4, first_header, -1) == 0, $sformatf(
+          "PARITY job tag %02x: a packet, its only user found bank %0d damaged at the sixth lane read",
+          job_tag[4],
+          CtlBrokenBank
+          ));
+    check(ctl_late_packets(5, first_header, -1) == 0, $sformatf(
+          "PARITY job tag %02x: a packet, its only user started on bank %0d after both directions were damaged",
+          job_tag[5],
+          CtlBrokenBank
+          ));
+    ctl_rebuild_irq(32'h09, "after the damage to both directions");
+    polls = 0;
+    do begin
+      axil_read(AddrPermValid, data, response);
+      polls++;
+    end while (data[CtlBrokenBank] !== 1'b0 && polls < PollLimit);
+    check(data === (valid & ~(32'd1 << CtlBrokenBank)), $sformatf(
+          "PERM_VALID %h after damage to both directions of bank %0d, expected %h",
+          data,
+          CtlBrokenBank,
+          valid & ~(32'd1 << CtlBrokenBank)
+          ));
+    ctl_expect_invalid(6);
+    ctl_play_job();
+    ctl_wait_record(6);
+
+    // both rebuilt banks in one job
+    ctl_play_job();
+    ctl_rebuild_send(7);
+    ctl_rebuild_clean(7);
+    ctl_rebuild_irq(32'h01, "after the last job");
+
+    repeat (QuietCycles) @(negedge clk);
+    check(records_got == job_count, $sformatf("%0d records for %0d jobs", records_got, job_count));
+    read_expect(AddrStatus, 32'd0, 32'h0001_031f, "STATUS after the last record");
+    check(packet_now.size() == 0, $sformatf("%0d words of an unfinished packet", packet_now.size()));
+
+    // the damaged jobs' streams differ from the model's, so the taps are not counted
+`ifndef TB_TOP_NO_TAPS
+    $display("tap errors, not counted: %0d", u_taps.errors);
+`endif
+    name = {ctl_test, " ", case_name};
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED tb_top %s: %0d checks, %0d records", name, checks, records_got);
+      $finish;
+    end else begin
+      $display("TEST FAILED tb_top %s: %0d errors of %0d checks", name, errors, checks);
+      $fatal(1, "tb_top %s failed", name);
+    end
+    #10;
+  endtask
+
   task automatic ctl_main();
     string name;
     ctl_index_blocks();
@@ -794,6 +1041,7 @@
       "reset": ctl_reset_test();
       "registers": ctl_register_test();
       "parity": ctl_parity_test();
+      "perm-rebuild": ctl_perm_rebuild_test();
       default: $fatal(1, "no test %s", ctl_test);
     endcase
     check(packet_now.size() == 0, $sformatf("%0d words of an unfinished packet", packet_now.size()));

@@ -23,7 +23,8 @@ TOP_TESTS := eight-users:top_eight_users_cap1 \
 	perm-banks:top_perm_banks \
 	reset-ports:top_reset_ports \
 	registers-irq:top_registers \
-	parity:top_parity
+	parity:top_parity \
+	perm-rebuild:top_perm_rebuild
 
 # extra testbench arguments per test; the targets are the requirements' cycle counts
 TOP_ARGS_unqueued-block := +unqueued_block
@@ -41,6 +42,7 @@ TOP_ARGS_perm-banks := +registers_with_blocks +max_cycles=2000000
 TOP_ARGS_reset-ports := +ctl_test=reset
 TOP_ARGS_registers-irq := +ctl_test=registers
 TOP_ARGS_parity := +ctl_test=parity +max_cycles=2000000
+TOP_ARGS_perm-rebuild := +ctl_test=perm-rebuild +max_cycles=2000000 +status_target=70000
 
 TOP_NAMES := $(foreach t,$(TOP_TESTS),$(word 1,$(subst :, ,$(t))))
 TESTS += $(foreach n,$(TOP_NAMES),top-$(n)-sim top-$(n)-verilator)
