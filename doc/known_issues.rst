@@ -19,52 +19,64 @@ Missed targets
   extrinsic value, against the 64 cycles the schedule allows per block (unit test ``dec-sim``).
   The 8-iteration and 5-iteration cycle targets are still met (see the README).
 - Timing. ``make synth`` meets 3.0 ns at the slow corner only by the synthesis tool's estimate of
-  the layout, with 9 ps to spare. Before repair, the worst path is the write data of the
-  permutation bank build in ``pfd_ilv``, one adder driving 64 macro pins (-7.8 ns with ideal
-  wires and no buffers). No layout has been run.
+  the layout, with 38 ps to spare. Before repair, the worst path is in the gain accumulation of
+  ``pfd_slv`` (-279 ps with ideal clocks and wires). No layout has been run.
 - Line and branch coverage has not been measured on the whole design, and ``make coverage`` is
   not part of CI yet.
-
-- ``make formal`` fails on ``pfd_ctl_queue``: with the queue full and the status port stalled,
-  aborting every untaken job but one lets the take pointer lap the queue and stop on a taken
-  entry, so a job pushed afterwards into the first entry is never offered to ``pfd_sch``, never
-  retires, and blocks every later status record. This is a hang that a release must not have.
 
 Features not yet built
 ----------------------
 
-- 16-QAM. The mode bit is accepted and the 16-QAM trellis table resets to a four-state code, but
-  the 16 symbol metrics, symbol interleaving and the soft symbols from code-symbol a posteriori
-  values are not built, so a 16-QAM user is processed as QPSK and its bits are wrong.
 - Abort by tag or of every job, for a job that has been taken by ``pfd_sch``. ``pfd_ctl`` retires
   a job aborted before it is taken.
 - The input and processing watchdogs and their registers (status codes TIMEOUT and WATCHDOG).
-- A parity error sets the job's status to PARITY but its packets are still sent.
+- A job that ends PARITY drops every release decision made after its parity error, but a packet
+  released before the error and still queued in ``pfd_dec`` behind the other lane's packet or
+  under backpressure can start after the error. ``pfd_dec`` has no way to drop a queued packet.
 - Neither transform engine nor ``pfd_ilv`` can be flushed. A stream cut short would misalign them,
   so abort will need a flush or must let every started transform and time pass finish.
-- Layout (``make pnr``), equivalence checks and the gate-level test. Proofs (``make formal``) run
-  outside CI, and the completion-time bound is checked in simulation only (``formal/README.rst``).
-- The refusal of writes to permutation banks and trellis tables in use, the rebuild of a permutation
-  bank direction damaged by a parity error, and the interrupt are built but no committed test
-  covers them yet.
-- Tests of reset alone on every port with an access in the first cycle after reset are only
-  partly written (``top-wrapped-number-sim`` checks the first AXI4-Lite read after reset).
+- Layout (``make pnr``), equivalence checks of netlists and the gate-level test. Proofs (``make
+  formal``) run outside CI, and the completion-time bound is checked in simulation only
+  (``formal/README.rst``).
+- No test reads CNT_REFUSED, CNT_FAILED, CYCLES_LAST or CYCLES_MAX, or sets IRQ_STATUS bits 4
+  (pivot clamped) and 6 (a failed record left).
+- ``top-perm-rebuild`` shows that a damaged direction is rebuilt and the next job on the bank is
+  bit-exact, but no test shows that a job waited for a rebuild, because no register shows one in
+  progress. No test writes permutation tables during a rebuild or stops one with PERM_CTRL. These
+  rules are checked by assertions in the ``pfd_ilv`` checker only.
 
 Weaknesses
 ----------
 
 - The inverse transform's output shift assumes the growth of a random spectrum. A spectrum
   concentrated on a few bins saturates, and every saturated output is counted in CNT_SAT.
-- Status word 3 counts from the last input beat with a fixed lag of 5 cycles between that beat and
-  ``fft_rx_done``. A change to the framers' latency shifts it.
-- ``pfd_dec`` is about 404,000 cells, 45% of it in its six add-compare-select units, and its
-  hard-decision buffers sit in flops (96 words, under the 4,096-bit macro threshold).
-- ``pfd_ilv`` keeps its 720 Kbit of permutation tables in 256 ``fakeram_512x8`` macros with 11 of
-  16 bits used, one entry per word so that a rebuild writes single entries.
-- ``rtl/slv/pfd_slv_ldl.v`` is about 800 lines, past the 600-line guide for one module.
-- Mutants of ``pfd_ctl``, ``pfd_ilv`` and ``pfd_sch`` are not yet in CI, because rows of theirs
-  survive their tests (``dv/mutants/mutants.tsv``). M02 (``pfd_ctl``) widens a zero extension and
-  looks equivalent, but no equivalence proof has been run. M08 (16-QAM addressing) and M09 and M30
-  (parity) in ``pfd_ilv`` wait for the 16-QAM and parity tests. In ``pfd_sch``, M18 and M25 change
-  reset values of registers that are written before they are read, and M14 changes the count of
-  written words behind which the pass reads, which no test makes the pass catch up with.
+- ``pfd_dec`` is about 742,000 cells when synthesized alone, most of it in the add-compare-select
+  units and the output trees of the 16 code-symbol a posteriori values, and its hard-decision
+  buffers sit in flops (96 words, under the 4,096-bit macro threshold). Synthesis warns that a read
+  of that 96-word array can pass its end, where simulation gives unknown values.
+- The 16 symbol metrics of a 16-QAM detector output are formed in the branch-metric stage of
+  ``pfd_dec`` from the two values ``MI`` and ``MQ`` that ``pfd_map`` writes, rather than in
+  ``pfd_map``, so that the metric buffers keep their QPSK size.
+- A permutation bank rebuild takes 4,356 cycles for a bit table (2,180 for a symbol table), and jobs
+  that name the bank wait that long. A rebuild does not show in STATUS. A rebuild that fails its
+  check leaves the bank's words wrong with good parity: jobs pushed later are INVALID, and jobs
+  already queued end PARITY through the invalid-bank rule.
+- Descriptor validation reads the banks' valid flags of the cycle before the push, so a push in the
+  first cycle after a commit ends is INVALID.
+- The queue proof closes with strengthening assertions that bound the reference model's list of
+  taken jobs slot by slot, in place of a count and an order of neighbouring entries. Its prove task
+  took 122 s on an idle machine and 770 s under heavy load, past ``FORMAL_TIMEOUT``.
+- The random decoder tables of ``dec-sim`` (``parallel8_*`` and ``parallel16_*``) decode to almost
+  all-zero message bits, so their hard-decision and packet checks catch little. Their extrinsic
+  checks and the ``qam16_*`` cases carry the test.
+- Mutants of ``pfd_sch`` are not in CI, because three rows survive (``dv/mutants/mutants.tsv``).
+  Each differs from the original only on inputs that the rest of the block never produces: M14 a
+  forward engine that pauses within a transform, M18 a decode result while no job is processing,
+  and M25 a decode result before the first pass has produced its gains. The equivalence check of
+  ``pfd_sch`` alone (``make equiv``) shows the M18 and M25 differences at its ports and gives no
+  answer on M14 within its budget. A check of the whole block, where the claim holds, has not run,
+  because preparing ``pfd_top`` for it needed more than 12 GB. The assertion of the ``pfd_sch``
+  checker that the pass never reads a word before it is written has not been shown to fail on a
+  planted fault.
+- The mutant table holds 29 rows, because the line of M12 (``pfd_ilv_build``) is gone with the
+  new permutation banks. No row has been drawn to replace it.

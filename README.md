@@ -86,22 +86,24 @@ unit and top-level testbenches in both simulators, the model self-checks and a s
 comparison, `make elab` reads the whole design in synthesis and refuses latches, combinational
 loops and undriven or multiply driven nets, and `make mutants` applies the deliberate one-line
 faults of `dv/mutants/mutants.tsv` to copies of the tree for the units listed in
-`dv/mutants/enabled_units.txt` and requires the named test to catch each one. `make synth`,
-`make ber`, `make formal` and `make coverage` run outside that command. The models need Python 3
+`dv/mutants/enabled_units.txt` and requires the named test to catch each one, or an equivalence
+check to prove the changed unit equal to the original. `make synth`, `make ber`, `make ber-qam`,
+`make formal` and `make coverage` run outside that command. The models need Python 3
 with numpy and scipy.
 
 ## Results
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| last input beat to status record, 8 QPSK users, 4 antennas, 8 iterations | 70,000 cycles | 66,197 cycles | `make test-top-target-eight-iterations-sim` |
-| last input beat to last decoded bit, 8 users, 5 iterations | 45,000 cycles | 41,965 cycles | `make test-top-target-five-iterations-sim` |
-| last input beat to status record of each of three 8-user, 8-iteration blocks 72,500 cycles apart (5 MBd, 64-symbol prefix) | 70,000 cycles | 66,198 to 66,205 cycles | `make test-top-real-time-sim` |
+| last input beat to status record, 8 QPSK users, 4 antennas, 8 iterations | 70,000 cycles | 66,347 cycles | `make test-top-target-eight-iterations-sim` |
+| last input beat to last decoded bit, 8 users, 5 iterations | 45,000 cycles | 42,045 cycles | `make test-top-target-five-iterations-sim` |
+| last input beat to status record of each of three 8-user, 8-iteration blocks 72,500 cycles apart (5 MBd, 64-symbol prefix) | 70,000 cycles | 66,336 to 66,350 cycles | `make test-top-real-time-sim` |
 | Eb/N0 at BER 1e-3, 5-tap channel, 6 users, 4 antennas: floating point / bit-true | gap at most 0.5 dB | -0.47 dB / -0.46 dB | `make ber` |
 | Eb/N0 at BER 1e-3, SUI-5, 2 users, 2 antennas: floating point / bit-true | gap at most 0.5 dB | 5.54 dB / 5.53 dB | `make ber` |
-| synthesis at 3.0 ns, slow corner, with the fakeram macros | no negative slack | met by the layout estimate with 9 ps to spare, 1,309,647 cells, 166,407 registers, 491,433 um2 | `make synth` |
+| Eb/N0 at BER 1e-3, 16-QAM, 5-tap channel, 4 users, 4 antennas: floating point / bit-true | none set | 4.98 dB / 4.98 dB over 24 blocks per point | `make ber-qam` |
+| synthesis at 3.0 ns, slow corner, with the fakeram macros | no negative slack | met by the layout estimate with 102 ps to spare, 1,726,960 cells, 207,771 registers, 545,262 um2, 155 macros | `make synth` |
 
-The BER figures count Eb per payload bit and receive antenna over 200 to 400 blocks per point
+The QPSK BER figures count Eb per payload bit and receive antenna over 200 to 400 blocks per point
 (`dv/ber/README.rst`). Synthesis was run once on the design as committed here and no layout has
 been run, so the timing figure is an estimate. The synthesis, layout and simulation tools are
 described in `tools/README.rst`.
