@@ -705,6 +705,37 @@
     return "";
   endfunction
 
+  // reset, release and the PARITY interrupt alone enabled
+  task automatic ctl_parity_start();
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    repeat (10) @(negedge clk);
+    ctl_quiet_checks = 1'b1;
+    ctl_release(16'(job_number[0] - 3), AddrCtrl, 32'd1, AddrCtrl, 32'd1);
+    write_expect(AddrIrqEnable, 32'h08, 4'hf, RespOkay);
+    ctl_index_blocks();
+  endtask
+
+  // every record in, and the queue empty
+  task automatic ctl_parity_end();
+    repeat (QuietCycles) @(negedge clk);
+    check(records_got == job_count, $sformatf("%0d records for %0d jobs", records_got, job_count));
+    read_expect(AddrStatus, 32'd0, 32'h0001_031f, "STATUS after the last record");
+  endtask
+
+  // the record of a clean job and all its packets
+  task automatic ctl_clean_record(input int job);
+    ctl_wait_record(job);
+    check(job_packets_got[job] == job_packets_expected[job], $sformatf(
+          "job tag %02x: %0d of %0d packets", job_tag[job], job_packets_got[job],
+          job_packets_expected[job]));
+  endtask
+
+  task automatic ctl_show_flip();
+    $display("%0d: flipped word %0d in %s at cycle %0d", cycle, pfd_ram_flip_pkg::flipped_address,
+             pfd_ram_flip_pkg::flipped_path, ctl_flip_cycle);
+  endtask
+
   // a parity error in every kind of buffer, each job followed by a clean one
   task automatic ctl_parity_test();
     string kinds[$] = '{"sample", "estimate", "r", "vbar", "y", "soft", "metric", "softvalue", "hard"};
@@ -713,41 +744,18 @@
     int index;
     int flip_cycle;
     int late;
-    int key;
     int skip;
     if (job_count != 2 * kinds.size()) $fatal(1, "the parity test needs %0d jobs", 2 * kinds.size());
     if ($value$plusargs("parity_kinds=%s", chosen)) $display("buffer kinds %s", chosen);
 
-    rst_n = 1'b1;
-    #1 rst_n = 1'b0;
-    repeat (10) @(negedge clk);
-    ctl_quiet_checks = 1'b1;
-    ctl_release(16'(job_number[0] - 3), AddrCtrl, 32'd1, AddrCtrl, 32'd1);
-    write_expect(AddrIrqEnable, 32'h08, 4'hf, RespOkay);
-    ctl_index_blocks();
+    ctl_parity_start();
 
     for (int job = 0; job < job_count; job++) begin
       kind  = kinds[job/2];
       index = ctl_header_tag.size();
       ctl_play_job();
       if (job % 2 == 0 && (chosen == "" || pfd_ram_flip_pkg::contains(chosen, kind))) begin
-
-        // a PARITY record, and no packet that starts after the error
-        status_expected[PFD_STATUS_BEATS*job] =
-            (status_expected[PFD_STATUS_BEATS*job] & ~32'h0000_0f00) | 32'(PFD_ST_PARITY) << 8;
-        status_mask[PFD_STATUS_BEATS*job+1] = 32'h0000_00ff;
-        status_mask[PFD_STATUS_BEATS*job+2] = 32'd0;
-        status_mask[PFD_STATUS_BEATS*job+3] = 32'd0;
-        for (int user = 0; user < 8; user++) begin
-          key = 8 * job_tag[job] + user;
-          if (packet_start.exists(key)) begin
-            aborted_start[key]  = packet_start[key];
-            aborted_length[key] = packet_length[key];
-            packet_start.delete(key);
-          end
-        end
-        job_packets_expected[job] = 0;
-        job_inject[job] = "abort";
+        ctl_expect_parity(job);
         // The hard decisions are read only while their packet leaves, so that packet has started
         // and is completed. Its stored parity bit is flipped there, so that its data stays right.
         skip = (kind == "hard") ? 8 : 40;
@@ -764,10 +772,7 @@
               skip
               ));
         flip_cycle = ctl_flip_cycle;
-        if (pfd_ram_flip_pkg::done) begin
-          $display("%0d: flipped word %0d in %s at cycle %0d", cycle,
-                   pfd_ram_flip_pkg::flipped_address, pfd_ram_flip_pkg::flipped_path, flip_cycle);
-        end
+        if (pfd_ram_flip_pkg::done) ctl_show_flip();
         pfd_ram_flip_pkg::disarm();
         for (int header = index; header < ctl_header_tag.size(); header++) begin
           if (ctl_header_tag[header] == job_tag[job]) begin
@@ -787,15 +792,10 @@
         ctl_irq_expect(6'h00, 6'h08, "after bits 3 and 0 were cleared");
       end else begin
         ctl_send_blocks(job, 1'b1, 1'b1);
-        ctl_wait_record(job);
-        check(job_packets_got[job] == job_packets_expected[job], $sformatf(
-              "job tag %02x: %0d of %0d packets", job_tag[job], job_packets_got[job],
-              job_packets_expected[job]));
+        ctl_clean_record(job);
       end
     end
-    repeat (QuietCycles) @(negedge clk);
-    check(records_got == job_count, $sformatf("%0d records for %0d jobs", records_got, job_count));
-    read_expect(AddrStatus, 32'd0, 32'h0001_031f, "STATUS after the last record");
+    ctl_parity_end();
   endtask
 
   // permutation banks: one damaged direction rebuilt from the other, and both directions damaged
@@ -891,8 +891,7 @@
     check(pfd_ram_flip_pkg::done, $sformatf(
           "job tag %02x: bank %0d was not read often enough, nothing flipped", job_tag[job], bank));
     if (pfd_ram_flip_pkg::done) begin
-      $display("%0d: flipped word %0d in %s at cycle %0d", cycle, address,
-               pfd_ram_flip_pkg::flipped_path, ctl_flip_cycle);
+      ctl_show_flip();
       check((address >= CtlTableWords) == inverse && address < 2 * CtlTableWords, $sformatf(
             "job tag %02x: the flipped read of bank %0d returned word %0d, outside the %s direction",
             job_tag[job],
@@ -912,12 +911,6 @@
     pfd_ram_flip_pkg::disarm();
   endtask
 
-  task automatic ctl_rebuild_clean(input int job);
-    ctl_wait_record(job);
-    check(job_packets_got[job] == job_packets_expected[job], $sformatf(
-          "job tag %02x: %0d of %0d packets", job_tag[job], job_packets_got[job],
-          job_packets_expected[job]));
-  endtask
 
   // Jobs run in pairs: a damaged job and the clean one queued behind it, which names the same
   // bank and so waits for the rebuild if it reaches the bank before the rebuild ends.
@@ -930,13 +923,7 @@
     string name;
     if (job_count != 8) $fatal(1, "the rebuild test needs a case of eight jobs");
 
-    rst_n = 1'b1;
-    #1 rst_n = 1'b0;
-    repeat (10) @(negedge clk);
-    ctl_quiet_checks = 1'b1;
-    ctl_release(16'(job_number[0] - 3), AddrCtrl, 32'd1, AddrCtrl, 32'd1);
-    write_expect(AddrIrqEnable, 32'h08, 4'hf, RespOkay);
-    ctl_index_blocks();
+    ctl_parity_start();
 
     // inverse direction read by a lane
     first_header = ctl_header_tag.size();
@@ -958,7 +945,7 @@
     ctl_rebuild_flip_check(0, CtlLaneBank, 1'b1, first_header);
     ctl_rebuild_irq(32'h09, "after the damaged inverse direction");
     read_expect(AddrPermValid, valid, 32'hffff_ffff, "PERM_VALID after one damaged direction");
-    ctl_rebuild_clean(1);
+    ctl_clean_record(1);
     ctl_rebuild_irq(32'h01, "after the job on the rebuilt inverse direction");
     read_expect(AddrPermValid, valid, 32'hffff_ffff, "PERM_VALID after the rebuild");
 
@@ -974,7 +961,7 @@
     ctl_rebuild_flip_check(2, CtlGatherBank, 1'b0, first_header);
     ctl_rebuild_irq(32'h09, "after the damaged T direction");
     read_expect(AddrPermValid, valid, 32'hffff_ffff, "PERM_VALID after one damaged direction");
-    ctl_rebuild_clean(3);
+    ctl_clean_record(3);
     ctl_rebuild_irq(32'h01, "after the job on the rebuilt T direction");
     read_expect(AddrPermValid, valid, 32'hffff_ffff, "PERM_VALID after the rebuild");
 
@@ -1022,12 +1009,10 @@
     // both rebuilt banks in one job
     ctl_play_job();
     ctl_rebuild_send(7);
-    ctl_rebuild_clean(7);
+    ctl_clean_record(7);
     ctl_rebuild_irq(32'h01, "after the last job");
 
-    repeat (QuietCycles) @(negedge clk);
-    check(records_got == job_count, $sformatf("%0d records for %0d jobs", records_got, job_count));
-    read_expect(AddrStatus, 32'd0, 32'h0001_031f, "STATUS after the last record");
+    ctl_parity_end();
     check(packet_now.size() == 0, $sformatf("%0d words of an unfinished packet", packet_now.size()));
 
     // the damaged jobs' streams differ from the model's, so the taps are not counted
