@@ -1,3 +1,4 @@
++incdir+dv/unit/dec
 -f rtl/dec.f
 -f rtl/macros_sim.f
 -f dv/checkers/common_checkers.f
