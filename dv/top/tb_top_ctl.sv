@@ -7,6 +7,10 @@
   localparam logic [11:0] AddrCntCrcFail = 12'h074;
   localparam logic [11:0] AddrCntPivot = 12'h078;
   localparam logic [11:0] AddrCntSat = 12'h07c;
+  localparam logic [11:0] AddrCntRefused = 12'h080;
+  localparam logic [11:0] AddrCntFailed = 12'h084;
+  localparam logic [11:0] AddrCyclesLast = 12'h088;
+  localparam logic [11:0] AddrCyclesMax = 12'h08c;
   localparam int CtlIrqRecord = 0;
   localparam int CtlIrqPush = 1;
   localparam int CtlIrqTable = 2;
@@ -230,6 +234,10 @@
     read_expect(AddrCntCrcFail, 32'd0, 32'hffff_ffff, "CNT_CRC_FAIL after reset");
     read_expect(AddrCntPivot, 32'd0, 32'hffff_ffff, "CNT_PIVOT after reset");
     read_expect(AddrCntSat, 32'd0, 32'hffff_ffff, "CNT_SAT after reset");
+    read_expect(AddrCntRefused, 32'd0, 32'hffff_ffff, "CNT_REFUSED after reset");
+    read_expect(AddrCntFailed, 32'd0, 32'hffff_ffff, "CNT_FAILED after reset");
+    read_expect(AddrCyclesLast, 32'd0, 32'hffff_ffff, "CYCLES_LAST after reset");
+    read_expect(AddrCyclesMax, 32'd0, 32'hffff_ffff, "CYCLES_MAX after reset");
     check(irq === 1'b0, "irq high after reset");
   endtask
 
@@ -499,7 +507,7 @@
     logic [31:0] other;
     logic [1:0] response;
     logic [11:0] address;
-    logic [11:0] unmapped[8] = '{12'h018, 12'h01c, 12'h044, 12'h048, 12'h068, 12'h06c, 12'h080, 12'hffc};
+    logic [11:0] unmapped[8] = '{12'h018, 12'h01c, 12'h044, 12'h048, 12'h068, 12'h06c, 12'h090, 12'hffc};
     logic [11:0] rw_address[11] = '{
         AddrCtrl,
         AddrIrqEnable,
@@ -515,7 +523,7 @@
     };
     logic [31:0] rw_mask[11] = '{
         32'h0000_0001,
-        32'h0000_003f,
+        32'h0000_007f,
         32'hffff_ffff,
         32'h0000_ff0f,
         32'h01ff_01ff,
@@ -526,7 +534,7 @@
         32'h0000_001f,
         32'h0000_07f1
     };
-    logic [11:0] ro_address[8] = '{
+    logic [11:0] ro_address[11] = '{
         AddrId,
         AddrStatus,
         AddrPushCount,
@@ -534,7 +542,10 @@
         AddrCntJobs,
         AddrCntCrcFail,
         AddrCntPivot,
-        AddrCntSat
+        AddrCntSat,
+        AddrCntRefused,
+        AddrCntFailed,
+        AddrCyclesLast
     };
     logic [11:0] wo_address[4] = '{AddrAbort, AddrPush, AddrPermData, AddrPermCommit};
     int j0 = 0;
@@ -562,7 +573,7 @@
     write_expect(AddrPivotFloor, 32'd64, 4'hf, RespOkay);
 
     // read-only registers ignore writes
-    for (int index = 0; index < 8; index++) begin
+    for (int index = 0; index < 11; index++) begin
       axil_read(ro_address[index], data, response);
       write_expect(ro_address[index], ~data, 4'hf, RespOkay);
       read_expect(ro_address[index], data, 32'hffff_ffff, "read-only register after a write");
@@ -572,12 +583,11 @@
     write_expect(AddrIrqStatus, 32'hffff_ffff, 4'hf, RespOkay);
     read_expect(AddrIrqStatus, 32'd0, 32'hffff_ffff, "IRQ_STATUS after writing ones");
 
-    // write-only registers: the specification gives no read value, so only the response is checked
+    // write-only registers read as zero
     for (int index = 0; index < 4; index++) begin
       axil_read(wo_address[index], data, response);
-      check(response === RespOkay, $sformatf(
-            "read of write-only %03h: response %0d", wo_address[index], response));
-      $display("%0d: write-only %03h reads %h", cycle, wo_address[index], data);
+      check(response === RespOkay && data === 32'd0, $sformatf(
+            "read of write-only %03h: response %0d, data %h", wo_address[index], response, data));
     end
     write_expect(AddrAbort, 32'h0000_01ff, 4'hf, RespOkay);
     read_expect(AddrStatus, 32'd0, 32'hffff_ffff, "STATUS after an abort of every job, none queued");
