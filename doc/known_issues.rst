@@ -38,8 +38,9 @@ Features not yet built
 - Layout (``make pnr``), equivalence checks of netlists and the gate-level test. Proofs (``make
   formal``) run outside CI, and the completion-time bound is checked in simulation only
   (``formal/README.rst``).
-- No test reads CNT_REFUSED, CNT_FAILED, CYCLES_LAST or CYCLES_MAX, or sets IRQ_STATUS bits 4
-  (pivot clamped) and 6 (a failed record left).
+- ``top-registers-irq`` checks CNT_REFUSED, CNT_FAILED, CYCLES_LAST and CYCLES_MAX only for their
+  reset values and access types, not for their counts after jobs, and no test checks IRQ_STATUS
+  bits 4 (pivot clamped) and 6 (a failed record left).
 - ``top-perm-rebuild`` shows that a damaged direction is rebuilt and the next job on the bank is
   bit-exact, but no test shows that a job waited for a rebuild, because no register shows one in
   progress. No test writes permutation tables during a rebuild or stops one with PERM_CTRL. These
