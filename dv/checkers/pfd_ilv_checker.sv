@@ -169,33 +169,36 @@ module pfd_ilv_perm_checker (
 
 endmodule
 
-module pfd_ilv_lane_checker (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        start,
-    input logic [ 3:0] start_bank,
-    input logic [15:0] bank_valid,
-    input logic        issue,
-    input logic        perr,
-    input logic        step_valid,
-    input logic [15:0] step_data
+module pfd_ilv_invalid_bank_checker #(
+    parameter int DELAY  = 3,
+    parameter int DATA_W = 16
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              start,
+    input logic [       3:0] start_bank,
+    input logic [      15:0] bank_valid,
+    input logic              issue,
+    input logic              perr,
+    input logic              out_valid,
+    input logic [DATA_W-1:0] out_data
 );
 
-  // steps of a run that started on an invalid bank, three cycles to the queue
+  // reads of a run that started on an invalid bank, DELAY cycles to the output
   logic run_invalid;
-  logic [2:0] invalid_step;
+  logic [DELAY-1:0] invalid_read;
 
   wire start_invalid = start && !bank_valid[start_bank];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_invalid  <= 1'b0;
-      invalid_step <= '0;
+      invalid_read <= '0;
     end else begin
       if (start) begin
         run_invalid <= !bank_valid[start_bank];
       end
-      invalid_step <= {invalid_step[1:0], issue && run_invalid};
+      invalid_read <= {invalid_read[DELAY-2:0], issue && run_invalid};
     end
   end
 
@@ -203,51 +206,10 @@ module pfd_ilv_lane_checker (
   assert property (@(posedge clk) disable iff (!rst_n) start_invalid |=> perr)
   else $error("%m: start on an invalid bank without a parity error");
 
-  invalid_steps_zero :
+  invalid_output_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      invalid_step[2] |-> step_valid && step_data == '0)
-  else $error("%m: metrics from an invalid bank");
-
-endmodule
-
-module pfd_ilv_gather_checker (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        start,
-    input logic [ 3:0] start_bank,
-    input logic [15:0] bank_valid,
-    input logic        take,
-    input logic        perr,
-    input logic        beat_valid,
-    input logic [63:0] beat_data
-);
-
-  // beats of a gather that started on an invalid bank, four cycles to the port
-  logic run_invalid;
-  logic [3:0] invalid_beat;
-
-  wire start_invalid = start && !bank_valid[start_bank];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      run_invalid  <= 1'b0;
-      invalid_beat <= '0;
-    end else begin
-      if (start) begin
-        run_invalid <= !bank_valid[start_bank];
-      end
-      invalid_beat <= {invalid_beat[2:0], take && run_invalid};
-    end
-  end
-
-  invalid_start_reported :
-  assert property (@(posedge clk) disable iff (!rst_n) start_invalid |=> perr)
-  else $error("%m: gather on an invalid bank without a parity error");
-
-  invalid_beats_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      invalid_beat[3] |-> beat_valid && beat_data == '0)
-  else $error("%m: soft values from an invalid bank");
+      invalid_read[DELAY-1] |-> out_valid && out_data == '0)
+  else $error("%m: values from an invalid bank");
 
 endmodule
 
@@ -324,7 +286,10 @@ bind pfd_ilv_perm pfd_ilv_perm_checker u_perm_checker (
     .load_flush_bank(load_flush_bank_q)
 );
 
-bind pfd_ilv_lane pfd_ilv_lane_checker u_lane_checker (
+bind pfd_ilv_lane pfd_ilv_invalid_bank_checker #(
+    .DELAY (3),
+    .DATA_W(16)
+) u_lane_checker (
     .clk       (clk),
     .rst_n     (rst_n),
     .start     (start),
@@ -332,20 +297,23 @@ bind pfd_ilv_lane pfd_ilv_lane_checker u_lane_checker (
     .bank_valid(bank_valid),
     .issue     (issue),
     .perr      (perr),
-    .step_valid(d3_valid_q),
-    .step_data (metrics)
+    .out_valid (d3_valid_q),
+    .out_data  (metrics)
 );
 
-bind pfd_ilv_gather pfd_ilv_gather_checker u_gather_checker (
+bind pfd_ilv_gather pfd_ilv_invalid_bank_checker #(
+    .DELAY (4),
+    .DATA_W(64)
+) u_gather_checker (
     .clk       (clk),
     .rst_n     (rst_n),
     .start     (fwd_start),
     .start_bank(fwd_start_bank),
     .bank_valid(bank_valid),
-    .take      (take),
+    .issue     (take),
     .perr      (perr),
-    .beat_valid(gather_valid),
-    .beat_data (gather_data)
+    .out_valid (gather_valid),
+    .out_data  (gather_data)
 );
 
 bind pfd_ilv pfd_ilv_checker u_ilv_checker (
