@@ -123,8 +123,10 @@ header bits field      meaning
 
 A packet is never interleaved with another. Packets of one job leave in the order their users are
 released, and when two are ready in the same cycle the lower user index goes first. All packets of
-a job leave before its status record. A job that ends with any status other than OK or CRC sends
-no packets except one already started, which is completed.
+a job leave before its status record. A job that fails before it is processed sends no packet. A
+job that fails while it is processed (ABORTED, WATCHDOG or PARITY) starts no packet after its
+failure. A packet whose header word is already valid on ``m_axis_bits`` is completed, and the
+packets of users released earlier may have left.
 
 Status records
 --------------
@@ -154,7 +156,8 @@ job on a port are those of the block that the port captured for it, from its sta
 that ends the capture: the beat with ``tlast``, or the last beat of the expected length when it
 carries no ``tlast``, or the beat before a start beat that cuts the block short. Beats discarded
 after the capture has ended are not counted. A job that bound no input, because it is INVALID or
-because every port saw a newer block first, reports zero.
+because every port saw a newer block first, reports zero, and so does a job whose reception was
+stopped by an abort or the input watchdog.
 
 ====== ========= ============================================================
 code   name      meaning
@@ -191,6 +194,9 @@ address name          type contents
                            left
 0x010   IRQ_ENABLE    RW   same bits as IRQ_STATUS
 0x014   ABORT         WO   7:0 tag, 8 abort every job
+0x018   TIMEOUT       RW   31:0 input watchdog limit in cycles, 0 disables it; reset 0
+0x01c   WATCHDOG      RW   31:0 processing watchdog limit in cycles, 0 disables it;
+                           reset 0
 0x020   DESC0         RW   7:0 tag, 23:8 block number, 31:24 active users
 0x024   DESC1         RW   3:0 antenna mask, 15:8 prefix length
 0x028   DESC2..DESC5  RW   two users per register, user ``2i`` in 15:0 and user
@@ -249,7 +255,59 @@ is pushed. A decoder pass or feedback gather of a queued or active job that star
 valid flag has since cleared uses zero values and counts as a parity error, so the job retires with
 PARITY.
 
-An abort by tag affects the queued or active job with that tag, or nothing if there is none.
+Abort and watchdogs
+~~~~~~~~~~~~~~~~~~~
+
+A write to ABORT aborts every job that has not retired and whose tag equals bits 7:0, or every job
+that has not retired when bit 8 is set. An INVALID job is not affected, and an abort that matches no
+job has no effect. What an aborted job does depends on how far it has come.
+
+=================================== =======================================================
+job                                 outcome of the abort
+=================================== =======================================================
+not yet taken for binding           retires ABORTED in push order, binds nothing
+bound, reception not ended          every port that has not finished the job stops serving
+                                    it: a capture in progress ends and the port discards
+                                    beats up to the next valid start beat, and a port that
+                                    waits for the job's block no longer waits. The job
+                                    retires ABORTED in push order
+reception ended, waiting            retires ABORTED without being processed
+processed                           stops at the end of its current iteration, as below
+=================================== =======================================================
+
+A processed job that is aborted makes every later decision a release without a packet, so each
+user is released at its next decision, and no further iteration starts. A job that has not begun
+its first iteration runs that one. The job retires once the users of its iteration have been
+decoded and no packet of it is pending or in flight. No packet of the job starts after the abort,
+as stated under Bit packets. With 8 users on 4 antennas the job retires no more than 12,000 cycles
+after the ABORT write is answered, plus the time that ``m_axis_bits`` takes to accept the packet in
+flight.
+
+The input watchdog runs while TIMEOUT is not zero. Its counter serves the oldest bound job whose
+reception has not ended. It restarts when a job becomes that job and in every cycle in which a port
+takes a beat of a block that it captures for the job. When the counter reaches TIMEOUT, the job's
+reception stops as for an abort and the job retires TIMEOUT. A job may become the oldest right
+after the blocks of the job ahead of it have ended, and its start beats may wait for a slot held
+by the job being processed, so TIMEOUT must exceed the block period plus the processing time of
+one job.
+
+The processing watchdog runs while WATCHDOG is not zero and a job is processed. Its counter
+restarts when the job's processing begins and in every cycle in which the job makes progress:
+a frequency pass position, an output beat of the forward or the inverse transform, a gather beat,
+a decoded block, or a word taken on ``m_axis_bits``. When the counter reaches WATCHDOG, the job
+fails with WATCHDOG and stops as an aborted job does. A job stalled by ``m_axis_bits`` therefore
+retires once its packet in flight has been taken. In normal operation progress pauses for up to
+the rebuild of a permutation bank (4,356 cycles) and about 1,200 cycles at the end of a user's
+decode, so WATCHDOG should not be set below 8,192.
+
+A job's status is its first failure. An abort or a timeout of a job that is still receiving
+decides its status at once, whatever its ports have seen. Otherwise its reception ends MALFORMED
+when a port saw a wrong length, else MISSING when a port saw a newer block. While a job is
+processed, the first of a parity error, an abort and a watchdog expiry decides. Where two failures
+of one job come within a few cycles of each other, either code may be reported. A job with no
+failure ends OK or CRC. A job that fails before it is processed reports zero in its CRC, pivot and
+iteration fields. Those of a job that fails while processed hold the users' CRC results and
+iterations at its retirement and the pivot clamps of its last frequency pass.
 
 The counters from CNT_JOBS to CNT_FAILED count from reset, modulo 2^32. CNT_CRC_FAIL and CNT_PIVOT
 are updated when a job retires from processing, a few cycles before its record leaves, and CNT_JOBS,
@@ -296,6 +354,13 @@ table write during a parity rebuild          accepted, a PERM_COMMIT builds when
 PERM_COMMIT right after the last PERM_DATA   the table's last word is written before the build
 pass or gather on a bank that became invalid zero values, the job retires with PARITY
 abort of a job that has retired              no effect
+abort of an INVALID job                      no effect, the job retires INVALID
+abort in the cycle a job is taken for        the job retires ABORTED
+binding
+abort in the cycle a job's reception ends    the job retires ABORTED
+with OK
+ABORT write while a packet of the aborted    the packet is completed, the job retires after
+job is on ``m_axis_bits``                    its last word
 abort of every queued job that processing    each aborted job retires ABORTED, its record
 has not taken, with the queue full and       leaves in push order once ``m_axis_status``
 ``m_axis_status`` stalled                    takes records again, and a job pushed afterwards

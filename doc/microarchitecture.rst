@@ -109,6 +109,8 @@ sch_retire_cycles        in    32           cycles from the last input beat
 ctl_abort_valid          out   1            pulse, ABORT written
 ctl_abort_all            out   1            with it, bit 8
 ctl_abort_tag            out   8            with it, bits 7:0
+ctl_rx_timeout           out   32           TIMEOUT
+ctl_proc_timeout         out   32           WATCHDOG
 ctl_perm_cfg_valid       out   1            pulse, PERM_CTRL accepted
 ctl_perm_bank            out   4            bank of PERM_CTRL
 ctl_perm_kind            out   1            kind of PERM_CTRL
@@ -186,6 +188,10 @@ fft_rx_age               out   32           cycles from the acceptance of the jo
                                             (saturating)
 fft_rx_captured          out   1            some antenna captured a block for the job, so
                                             ``fft_rx_age`` holds
+fft_rx_beat              out   1            a port took a beat of a block it captures for
+                                            the oldest announced job not yet reported
+sch_rx_stop              in    1            pulse, stop the reception of a job
+sch_rx_stop_slot         in    1            the sample slot of that job
 sch_fwd_start            in    1            pulse, start a forward transform
 sch_fwd_src              in    1            0 sample slot, 1 soft-symbol stream
 sch_fwd_slot             in    1            sample slot (source 0)
@@ -270,6 +276,15 @@ reported by ``fft_rx_done`` stays held until it is released, whatever its code. 
 is high 5 cycles after the port takes the beat that finishes the last antenna of the job. Its code
 is MALFORMED if any antenna's block had the wrong length, else MISSING if any antenna saw a newer
 block, else OK.
+
+``sch_rx_stop`` names an announced job that has not been reported by its sample slot. From the
+next cycle on, no framer writes a beat for it. A framer that captures the job's block ends the
+capture and discards beats up to the next valid start beat, a framer that waits for the job's
+block finishes the job at once, and a framer that comes to the job later finishes it without
+looking at its port. The job is reported on ``fft_rx_done`` in announcement order, at most 8 cycles
+after the stop once every job ahead of it has been reported, with the code and age its ports left,
+which ``pfd_sch`` ignores. A stop that names no such job has no effect. ``fft_rx_beat`` drives the
+input watchdog of ``pfd_sch`` and may lag the port by a fixed number of cycles.
 
 Beside each skid buffer, ``pfd_skid_age`` keeps the age of the beats it holds, counted from the
 port's handshake, so a framer knows how long ago the port accepted the beat it looks at. A framer
@@ -627,6 +642,8 @@ sch_rel_valid            in    2            pulse per lane, decision on the deco
 sch_rel_send             in    2            per lane, send the packet (else drop the block)
 sch_rel_header           in    64           per lane, header word of the packet
 dec_bits_idle            out   1            no packet pending or in flight
+dec_bits_beat            out   1            a word is taken on ``m_axis_bits``
+sch_dec_drop             in    1            pulse, drop every packet not yet started
 dec_perr                 out   1            pulse, parity error
 ======================== ===== ============ =================================================
 
@@ -702,6 +719,11 @@ the header word followed by words 0 to 31 with word 31 cut to its 14 payload bit
 0 to 95 with word 95 cut to its 10 payload bits (16-QAM). Packets leave in the order of their
 release decisions, and of two released in the same cycle the lower user goes first.
 
+``sch_dec_drop`` drops every packet released with ``sch_rel_send`` high in an earlier cycle or in
+the same cycle whose header word has not yet been valid on ``m_axis_bits``, and frees its buffer
+at once. A packet whose header word is valid is completed. ``dec_bits_idle`` rises once the
+packet in flight, if any, has left.
+
 pfd_sch
 ~~~~~~~
 
@@ -725,7 +747,9 @@ s_axis_est_*             in                   estimates port (top level)
 ctl_enable               in    1              start beats bind only while set
 ctl_job_valid            in    1              as driven by pfd_ctl
 ctl_job_desc             in    PFD_DESC_W     as driven by pfd_ctl
-ctl_abort_*              in                   not used yet
+ctl_abort_*              in                   abort pulse, abort every job, tag
+ctl_rx_timeout           in    32             input watchdog limit, 0 off
+ctl_proc_timeout         in    32             processing watchdog limit, 0 off
 fft_rx_*, fft_fwd_*      in                   as driven by pfd_fft
 fft_inv_*                in                   as driven by pfd_fft, but for ``fft_inv_sat``
 slv_out_valid            in    1              counts ``slv_out_clamps`` for the status
@@ -737,6 +761,11 @@ ilv_assign_ready         in    1              for the lane on ``sch_assign_lane`
 ilv_gather_*             in                   gather beats
 dec_done_*               in                   decoded blocks
 dec_bits_idle            in    1              packets have left
+dec_bits_beat            in    1              a word left on ``m_axis_bits``
+fft_rx_beat              in    1              a beat of the oldest unreported job's block
+sch_rx_stop              out   1              pulse, stop a job's reception in pfd_fft
+sch_rx_stop_slot         out   1              its sample slot
+sch_dec_drop             out   1              pulse, drop the packets not yet started
 fft_perr                 in    1              parity error in pfd_fft
 ic_perr                  in    1              parity error in pfd_ic
 ilv_perr                 in    1              parity error in pfd_ilv
@@ -850,16 +879,39 @@ engine, and it reads behind the last one. When no user goes on, the job waits un
 cycles after the last decision and ``dec_bits_idle`` is high, and retires with OK, or CRC when any
 active user failed, without waiting for gathers in vain.
 
-A parity error seen while the job is processed makes its code PARITY and is recorded in a register
-in the next cycle. From then on every decision of the job drops its block (``sch_rel_send`` low),
-so no further packet of the job is released. Releases, gathers, passes and the retirement go on as
-for a clean job, so the lanes and gathers drain as usual and the next job is not affected. The
-record is not bypassed into the decision register, to keep the OR of every unit's ``perr`` out of
-that path. A decision made in the cycle of the error (the cycle of its ``dec_done_valid``) or
-earlier therefore keeps its packet, and leaves on ``sch_rel_*`` no later than one cycle after the
-error. Decisions made from the next cycle on are dropped. A packet released before the error is
-sent whole, even when ``pfd_dec`` starts it after the error behind the other lane's packet or
-under backpressure.
+Failures
+""
+
+A job being processed fails on a parity error, an abort that names it, or the expiry of the
+processing watchdog, and the first of them sets its code (PARITY, ABORTED or WATCHDOG). The failure
+is recorded in a register in the cycle after it is seen, so the OR of every unit's ``perr`` stays out
+of the decision path. From the cycle after that, every decision releases its user with
+``sch_rel_send`` low, no gather is handed out and no further pass starts, and ``sch_dec_drop`` pulses
+once. A decision made up to the cycle of the record may still release a packet, but it leaves on
+``sch_rel_*`` before the drop pulse, which drops that packet too unless its header word is already
+valid. A
+job that fails before its first pass runs its first iteration. Gathers already handed out, the
+users' decodes and the inverse transforms of the iteration go on as for a clean job, so the lanes and
+the engines drain as usual, and the job retires as a job with no user going on does. The next job is
+not affected.
+
+The processing watchdog counts cycles without progress while a job is processed and
+``ctl_proc_timeout`` is not zero. It restarts when the job leaves the head of the ring for
+processing and in every cycle with a pass position issued, ``fft_fwd_valid``, ``fft_inv_valid``,
+``ilv_gather_valid``, ``dec_done_valid`` or ``dec_bits_beat``.
+
+An abort matches the jobs in the ring, and the job taken in the same cycle, by tag or all of them.
+A job whose reception has not ended gets ``sch_rx_stop`` for its sample slot, and the estimates
+framer stops serving it in the same way (a capture ends and the port discards up to the next
+valid start beat). A job announced behind one whose reception goes on is stopped as well, and its
+framers finish it when they come to it. The job is then reported by both framers and leaves the
+head with code ABORTED, which releases its slots at once and retires it as a failed reception
+does. A job whose reception has ended waits in the ring with the abort recorded and retires ABORTED
+when it reaches the head, unless its reception failed. The input watchdog counts for the oldest job
+in the ring not yet reported by both framers, restarts when that job changes and on
+``fft_rx_beat`` or a beat captured by the estimates framer for it, and on reaching
+``ctl_rx_timeout`` stops the job as an abort does, with code TIMEOUT. A job stopped in reception
+reports zero cycles.
 
 The figures below come from a run of the whole block with 8 QPSK users on 4 antennas and caps of
 2, with random samples and estimates, so every user ran to its cap.
