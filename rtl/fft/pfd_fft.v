@@ -33,6 +33,9 @@ module pfd_fft (
     fft_rx_shift,
     fft_rx_age,
     fft_rx_captured,
+    fft_rx_beat,
+    sch_rx_stop,
+    sch_rx_stop_slot,
     sch_fwd_start,
     sch_fwd_src,
     sch_fwd_slot,
@@ -108,6 +111,9 @@ module pfd_fft (
   output wire [IN_SHIFT_W-1:0] fft_rx_shift;
   output wire [AGE_W-1:0] fft_rx_age;
   output wire fft_rx_captured;
+  output wire fft_rx_beat;
+  input wire sch_rx_stop;
+  input wire sch_rx_stop_slot;
   input wire sch_fwd_start;
   input wire sch_fwd_src;
   input wire sch_fwd_slot;
@@ -201,10 +207,12 @@ module pfd_fft (
   wire [   PORTS*PREFIX_W-1:0] job_prefix;
   wire [            PORTS-1:0] job_slot;
   wire [            PORTS-1:0] job_slot_free;
+  wire [            PORTS-1:0] job_stop;
   wire [            PORTS-1:0] framer_done;
   wire [     PORTS*CODE_W-1:0] framer_code;
   wire [     PORTS*PEAK_W-1:0] framer_peak;
   wire [      PORTS*AGE_W-1:0] framer_age;
+  wire [            PORTS-1:0] framer_beat;
 
   pfd_fft_binder u_binder (
       .clk          (clk),
@@ -216,21 +224,26 @@ module pfd_fft (
       .bind_prefix  (sch_bind_prefix),
       .release_valid(sch_slot_release),
       .release_slot (sch_slot_release_slot),
+      .stop_valid   (sch_rx_stop),
+      .stop_slot    (sch_rx_stop_slot),
       .done         (framer_done),
       .done_code    (framer_code),
       .done_peak    (framer_peak),
       .done_age     (framer_age),
+      .capture_beat (framer_beat),
       .job_valid    (job_valid),
       .job_block    (job_block),
       .job_prefix   (job_prefix),
       .job_slot     (job_slot),
       .job_slot_free(job_slot_free),
+      .job_stop     (job_stop),
       .rx_done      (fft_rx_done),
       .rx_slot      (fft_rx_slot),
       .rx_code      (fft_rx_code),
       .rx_shift     (fft_rx_shift),
       .rx_age       (fft_rx_age),
-      .rx_captured  (fft_rx_captured)
+      .rx_captured  (fft_rx_captured),
+      .rx_beat      (fft_rx_beat)
   );
 
   // framers
@@ -257,10 +270,12 @@ module pfd_fft (
           .job_prefix   (job_prefix[port*PREFIX_W+:PREFIX_W]),
           .job_slot     (job_slot[port]),
           .job_slot_free(job_slot_free[port]),
+          .job_stop     (job_stop[port]),
           .done         (framer_done[port]),
           .done_code    (framer_code[port*CODE_W+:CODE_W]),
           .done_peak    (framer_peak[port*PEAK_W+:PEAK_W]),
           .done_age     (framer_age[port*AGE_W+:AGE_W]),
+          .capture_beat (framer_beat[port]),
           .write_valid  (write_valid[port]),
           .write_slot   (write_slot[port]),
           .write_half   (write_half[port]),

@@ -8,21 +8,26 @@ module pfd_fft_binder (
     bind_prefix,
     release_valid,
     release_slot,
+    stop_valid,
+    stop_slot,
     done,
     done_code,
     done_peak,
     done_age,
+    capture_beat,
     job_valid,
     job_block,
     job_prefix,
     job_slot,
     job_slot_free,
+    job_stop,
     rx_done,
     rx_slot,
     rx_code,
     rx_shift,
     rx_age,
-    rx_captured
+    rx_captured,
+    rx_beat
 );
 
   `include "pfd_defs.vh"
@@ -47,21 +52,26 @@ module pfd_fft_binder (
   input wire [PREFIX_W-1:0] bind_prefix;
   input wire release_valid;
   input wire release_slot;
+  input wire stop_valid;
+  input wire stop_slot;
   input wire [PORTS-1:0] done;
   input wire [PORTS*CODE_W-1:0] done_code;
   input wire [PORTS*PEAK_W-1:0] done_peak;
   input wire [PORTS*AGE_W-1:0] done_age;
+  input wire [PORTS-1:0] capture_beat;
   output wire [PORTS-1:0] job_valid;
   output wire [PORTS*PFD_BLOCK_W-1:0] job_block;
   output wire [PORTS*PREFIX_W-1:0] job_prefix;
   output wire [PORTS-1:0] job_slot;
   output wire [PORTS-1:0] job_slot_free;
+  output wire [PORTS-1:0] job_stop;
   output reg rx_done;
   output reg rx_slot;
   output reg [STATUS_W-1:0] rx_code;
   output reg [IN_SHIFT_W-1:0] rx_shift;
   output reg [AGE_W-1:0] rx_age;
   output reg rx_captured;
+  output reg rx_beat;
 
   function [AGE_W-1:0] older;
     input [AGE_W-1:0] age;
@@ -91,6 +101,14 @@ module pfd_fft_binder (
   assign second        = !head;
   assign head_complete = entry_valid[head] && (entry_finished[head] == {PORTS{1'b1}});
 
+  // a stop names a job by its slot, which no other unreported job holds
+  wire [JOBS-1:0] stop_entry;
+  wire            stop_bind;
+
+  assign stop_entry[0] = stop_valid && entry_valid[0] && (entry_slot[0] == stop_slot);
+  assign stop_entry[1] = stop_valid && entry_valid[1] && (entry_slot[1] == stop_slot);
+  assign stop_bind     = stop_valid && bind_valid && (bind_slot == stop_slot);
+
   // each port serves the oldest job it has not finished
   wire [PORTS-1:0] serve_head;
   wire [PORTS-1:0] serve_second;
@@ -117,6 +135,7 @@ module pfd_fft_binder (
       assign job_prefix[port*PREFIX_W+:PREFIX_W] = entry_prefix[entry];
       assign job_slot[port] = entry_slot_value;
       assign job_slot_free[port] = (slot_pending[entry_slot_value] == 2'd0) && !slot_shared;
+      assign job_stop[port] = job_valid[port] && stop_entry[entry];
     end
   endgenerate
 
@@ -158,6 +177,12 @@ module pfd_fft_binder (
           end
         end
       end
+      // every port finishes a stopped job
+      for (index = 0; index < JOBS; index = index + 1) begin
+        if (stop_entry[index]) begin
+          entry_finished[index] <= {PORTS{1'b1}};
+        end
+      end
       if (head_complete) begin
         entry_valid[head] <= 1'b0;
         head <= !head;
@@ -168,7 +193,7 @@ module pfd_fft_binder (
         entry_slot[tail]      <= bind_slot;
         entry_block[tail]     <= bind_block;
         entry_prefix[tail]    <= bind_prefix;
-        entry_finished[tail]  <= ~bind_mask;
+        entry_finished[tail]  <= stop_bind ? {PORTS{1'b1}} : ~bind_mask;
         entry_malformed[tail] <= {PORTS{1'b0}};
         entry_missing[tail]   <= {PORTS{1'b0}};
         entry_peak[tail]      <= {(PORTS * PEAK_W) {1'b0}};
@@ -232,6 +257,23 @@ module pfd_fft_binder (
             + {1'b0, head_complete && (pop_slot == index[0])}
             - {1'b0, release_valid && (release_slot == index[0])};
       end
+    end
+  end
+
+  // beats of the head job, three cycles late like a report, so none shows before the job ahead
+  // of it has been reported
+  reg head_beat;
+  reg report_beat;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_beat   <= 1'b0;
+      report_beat <= 1'b0;
+      rx_beat     <= 1'b0;
+    end else begin
+      head_beat   <= |(capture_beat & serve_head);
+      report_beat <= head_beat;
+      rx_beat     <= report_beat;
     end
   end
 

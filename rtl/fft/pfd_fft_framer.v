@@ -13,10 +13,12 @@ module pfd_fft_framer (
     job_prefix,
     job_slot,
     job_slot_free,
+    job_stop,
     done,
     done_code,
     done_peak,
     done_age,
+    capture_beat,
     write_valid,
     write_slot,
     write_half,
@@ -51,10 +53,12 @@ module pfd_fft_framer (
   input wire [PREFIX_W-1:0] job_prefix;
   input wire job_slot;
   input wire job_slot_free;
+  input wire job_stop;
   output reg done;
   output reg [CODE_W-1:0] done_code;
   output wire [PEAK_W-1:0] done_peak;
   output wire [AGE_W-1:0] done_age;
+  output wire capture_beat;
   output wire write_valid;
   output wire write_slot;
   output wire write_half;
@@ -104,6 +108,7 @@ module pfd_fft_framer (
   wire                    bind_here;
   wire                    hold_beat;
   wire                    take_beat;
+  wire                    bind_take;
   wire                    sample_beat;
 
   assign prefix_wide = {{(BEAT_COUNT_W - PREFIX_W) {1'b0}}, prefix};
@@ -121,6 +126,8 @@ module pfd_fft_framer (
 
   assign s_tready = !hold_beat;
   assign take_beat = s_tvalid && s_tready;
+  assign bind_take = take_beat && bind_here && !job_stop;
+  assign capture_beat = bind_take || (take_beat && capturing);
   assign sample_beat = take_beat && capturing && !in_prefix;
 
   // outcome of the job on this port
@@ -165,7 +172,10 @@ module pfd_fft_framer (
       slot       <= 1'b0;
       peak       <= {PEAK_W{1'b0}};
     end else begin
-      if (take_beat && bind_here) begin
+      // a stopped job ends the capture, and the rest of its block is discarded as after an error
+      if (job_stop) begin
+        capturing <= 1'b0;
+      end else if (bind_take) begin
         capturing  <= 1'b1;
         beat_count <= {{(BEAT_COUNT_W - 1) {1'b0}}, 1'b1};
         prefix     <= job_prefix;
@@ -182,12 +192,11 @@ module pfd_fft_framer (
 
   // age of the block's latest captured beat, counted from the port's handshake
   reg [AGE_W-1:0] last_age;
-  wire capture_take = take_beat && (bind_here || capturing);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_age <= {AGE_W{1'b0}};
-    end else if (capture_take) begin
+    end else if (capture_beat) begin
       last_age <= (&s_age) ? s_age : s_age + 1'b1;
     end else if (!(&last_age)) begin
       last_age <= last_age + 1'b1;

@@ -415,6 +415,8 @@ module pfd_top (
       .fft_rx_shift         (fft_rx_shift),
       .fft_rx_age           (fft_rx_age),
       .fft_rx_captured      (fft_rx_captured),
+      .sch_rx_stop          (1'b0),
+      .sch_rx_stop_slot     (1'b0),
       .sch_fwd_start        (sch_fwd_start),
       .sch_fwd_src          (sch_fwd_src),
       .sch_fwd_slot         (sch_fwd_slot),

@@ -124,6 +124,8 @@ module tb_fft;
       .fft_rx_slot          (fft_rx_slot),
       .fft_rx_code          (fft_rx_code),
       .fft_rx_shift         (fft_rx_shift),
+      .sch_rx_stop          (1'b0),
+      .sch_rx_stop_slot     (1'b0),
       .sch_fwd_start        (sch_fwd_start),
       .sch_fwd_src          (sch_fwd_src),
       .sch_fwd_slot         (sch_fwd_slot),
