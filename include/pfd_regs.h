@@ -10,6 +10,8 @@
 #define PFD_REG_IRQ_STATUS    0x00cu
 #define PFD_REG_IRQ_ENABLE    0x010u
 #define PFD_REG_ABORT         0x014u
+#define PFD_REG_TIMEOUT       0x018u
+#define PFD_REG_WATCHDOG      0x01cu
 #define PFD_REG_DESC0         0x020u
 #define PFD_REG_DESC1         0x024u
 #define PFD_REG_DESC2         0x028u
@@ -70,6 +72,12 @@
 #define PFD_ABORT_TAG_MASK           0xffu
 #define PFD_ABORT_ALL_SHIFT          8
 #define PFD_ABORT_ALL_MASK           0x1u
+
+/* TIMEOUT and WATCHDOG: limits in cycles, 0 disables the watchdog */
+#define PFD_TIMEOUT_LIMIT_SHIFT      0
+#define PFD_TIMEOUT_LIMIT_MASK       0xffffffffu
+#define PFD_WATCHDOG_LIMIT_SHIFT     0
+#define PFD_WATCHDOG_LIMIT_MASK      0xffffffffu
 
 #define PFD_DESC0_TAG_SHIFT          0
 #define PFD_DESC0_TAG_MASK           0xffu

@@ -39,6 +39,8 @@ module pfd_ctl (
     ctl_abort_valid,
     ctl_abort_all,
     ctl_abort_tag,
+    ctl_rx_timeout,
+    ctl_proc_timeout,
     ctl_perm_cfg_valid,
     ctl_perm_bank,
     ctl_perm_kind,
@@ -117,6 +119,8 @@ module pfd_ctl (
   output wire ctl_abort_valid;
   output wire ctl_abort_all;
   output wire [PFD_TAG_W-1:0] ctl_abort_tag;
+  output wire [DATA_W-1:0] ctl_rx_timeout;
+  output wire [DATA_W-1:0] ctl_proc_timeout;
   output wire ctl_perm_cfg_valid;
   output wire [BANK_W-1:0] ctl_perm_bank;
   output wire ctl_perm_kind;
@@ -271,6 +275,8 @@ module pfd_ctl (
       .ctl_abort_valid     (ctl_abort_valid),
       .ctl_abort_all       (ctl_abort_all),
       .ctl_abort_tag       (ctl_abort_tag),
+      .ctl_rx_timeout      (ctl_rx_timeout),
+      .ctl_proc_timeout    (ctl_proc_timeout),
       .ctl_perm_cfg_valid  (ctl_perm_cfg_valid),
       .ctl_perm_bank       (ctl_perm_bank),
       .ctl_perm_kind       (ctl_perm_kind),

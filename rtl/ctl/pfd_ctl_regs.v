@@ -42,6 +42,8 @@ module pfd_ctl_regs (
     ctl_abort_valid,
     ctl_abort_all,
     ctl_abort_tag,
+    ctl_rx_timeout,
+    ctl_proc_timeout,
     ctl_perm_cfg_valid,
     ctl_perm_bank,
     ctl_perm_kind,
@@ -82,6 +84,8 @@ module pfd_ctl_regs (
   localparam [ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h00c;
   localparam [ADDR_W-1:0] ADDR_IRQ_ENABLE = 12'h010;
   localparam [ADDR_W-1:0] ADDR_ABORT = 12'h014;
+  localparam [ADDR_W-1:0] ADDR_TIMEOUT = 12'h018;
+  localparam [ADDR_W-1:0] ADDR_WATCHDOG = 12'h01c;
   localparam [ADDR_W-1:0] ADDR_DESC0 = 12'h020;
   localparam [ADDR_W-1:0] ADDR_DESC1 = 12'h024;
   localparam [ADDR_W-1:0] ADDR_DESC2 = 12'h028;
@@ -154,6 +158,8 @@ module pfd_ctl_regs (
   output wire ctl_abort_valid;
   output wire ctl_abort_all;
   output wire [PFD_TAG_W-1:0] ctl_abort_tag;
+  output wire [DATA_W-1:0] ctl_rx_timeout;
+  output wire [DATA_W-1:0] ctl_proc_timeout;
   output wire ctl_perm_cfg_valid;
   output wire [BANK_W-1:0] ctl_perm_bank;
   output wire ctl_perm_kind;
@@ -182,6 +188,8 @@ module pfd_ctl_regs (
   reg [PFD_NU*BANK_W-1:0] desc_bank_q;
   reg [PFD_NU-1:0] desc_mode_q;
   reg [PFD_FLOOR_W-1:0] pivot_floor_q;
+  reg [DATA_W-1:0] rx_timeout_q;
+  reg [DATA_W-1:0] proc_timeout_q;
   reg [BANK_W-1:0] perm_bank_q;
   reg perm_kind_q;
   reg [POS_W-1:0] perm_addr_q;
@@ -207,6 +215,8 @@ module pfd_ctl_regs (
   wire sel_irq_status = wr_addr == ADDR_IRQ_STATUS;
   wire sel_irq_enable = wr_addr == ADDR_IRQ_ENABLE;
   wire sel_abort = wr_addr == ADDR_ABORT;
+  wire sel_timeout = wr_addr == ADDR_TIMEOUT;
+  wire sel_watchdog = wr_addr == ADDR_WATCHDOG;
   wire sel_desc0 = wr_addr == ADDR_DESC0;
   wire sel_desc1 = wr_addr == ADDR_DESC1;
   wire sel_desc2 = wr_addr == ADDR_DESC2;
@@ -226,8 +236,8 @@ module pfd_ctl_regs (
       || wr_addr == ADDR_CNT_CRC_FAIL || wr_addr == ADDR_CNT_PIVOT || wr_addr == ADDR_CNT_SAT
       || wr_addr == ADDR_CNT_REFUSED || wr_addr == ADDR_CNT_FAILED
       || wr_addr == ADDR_CYCLES_LAST;
-  wire wr_mapped = sel_ctrl || sel_irq_status || sel_irq_enable || sel_abort || sel_desc0
-      || sel_desc1 || sel_desc2 || sel_desc3 || sel_desc4 || sel_desc5 || sel_push
+  wire wr_mapped = sel_ctrl || sel_irq_status || sel_irq_enable || sel_abort || sel_timeout
+      || sel_watchdog || sel_desc0 || sel_desc1 || sel_desc2 || sel_desc3 || sel_desc4 || sel_desc5 || sel_push
       || sel_pivot_floor || sel_perm_ctrl || sel_perm_data || sel_perm_commit
       || sel_trellis_addr || sel_trellis_data || sel_cycles_max || sel_read_only;
 
@@ -271,6 +281,8 @@ module pfd_ctl_regs (
       desc_bank_q      <= {(PFD_NU * BANK_W) {1'b0}};
       desc_mode_q      <= {PFD_NU{1'b0}};
       pivot_floor_q    <= FLOOR_RESET;
+      rx_timeout_q     <= {DATA_W{1'b0}};
+      proc_timeout_q   <= {DATA_W{1'b0}};
       perm_bank_q      <= {BANK_W{1'b0}};
       perm_kind_q      <= 1'b0;
       perm_addr_q      <= {POS_W{1'b0}};
@@ -280,6 +292,12 @@ module pfd_ctl_regs (
     end else if (wr_do) begin
       if (sel_ctrl) begin
         ctrl_enable_q <= wr_data[0];
+      end
+      if (sel_timeout) begin
+        rx_timeout_q <= wr_data;
+      end
+      if (sel_watchdog) begin
+        proc_timeout_q <= wr_data;
       end
       if (sel_desc0) begin
         desc0_q <= wr_data;
@@ -375,6 +393,8 @@ module pfd_ctl_regs (
       ADDR_IRQ_STATUS: rd_data = {{(DATA_W - IRQ_W) {1'b0}}, irq_status};
       ADDR_IRQ_ENABLE: rd_data = {{(DATA_W - IRQ_W) {1'b0}}, irq_enable};
       ADDR_ABORT, ADDR_PUSH, ADDR_PERM_DATA, ADDR_PERM_COMMIT: rd_data = {DATA_W{1'b0}};
+      ADDR_TIMEOUT: rd_data = rx_timeout_q;
+      ADDR_WATCHDOG: rd_data = proc_timeout_q;
       ADDR_DESC0: rd_data = desc0_q;
       ADDR_DESC1: rd_data = {16'd0, desc_prefix_q, 4'd0, desc_ants_q};
       ADDR_DESC2, ADDR_DESC3, ADDR_DESC4, ADDR_DESC5: rd_data = desc_pair;
@@ -409,6 +429,8 @@ module pfd_ctl_regs (
   assign ctl_abort_valid = abort_valid_q;
   assign ctl_abort_all = abort_all_q;
   assign ctl_abort_tag = abort_tag_q;
+  assign ctl_rx_timeout = rx_timeout_q;
+  assign ctl_proc_timeout = proc_timeout_q;
   assign ctl_perm_cfg_valid = perm_cfg_q;
   assign ctl_perm_bank = perm_bank_q;
   assign ctl_perm_kind = perm_kind_q;
