@@ -27,6 +27,8 @@ module pfd_dec (
     sch_rel_send,
     sch_rel_header,
     dec_bits_idle,
+    dec_bits_beat,
+    sch_dec_drop,
     dec_perr,
     m_axis_bits_tvalid,
     m_axis_bits_tready,
@@ -83,6 +85,8 @@ module pfd_dec (
   input wire [LANES-1:0] sch_rel_send;
   input wire [LANES*PFD_BITS_W-1:0] sch_rel_header;
   output wire dec_bits_idle;
+  output wire dec_bits_beat;
+  input wire sch_dec_drop;
   output wire dec_perr;
   output wire m_axis_bits_tvalid;
   input wire m_axis_bits_tready;
@@ -142,6 +146,8 @@ module pfd_dec (
   wire [LANES*PFD_BITS_W-1:0] rd_data;
   wire [           LANES-1:0] sent_valid;
   wire [           LANES-1:0] sent_buffer;
+  wire [           LANES-1:0] flight_valid;
+  wire [           LANES-1:0] flight_buffer;
   wire [           LANES-1:0] lane_perr;
   wire [           LANES-1:0] hd_perr;
 
@@ -242,34 +248,37 @@ module pfd_dec (
 
       // hard decisions and check
       pfd_dec_hd u_hd (
-          .clk         (clk),
-          .rst_n       (rst_n),
-          .alloc_ready (alloc_ready),
-          .alloc_buffer(alloc_buffer),
-          .block_start (block_start),
-          .word_valid  (word_valid),
-          .word_index  (word_index),
-          .word_data   (word_data),
-          .word_buffer (word_tag[TAG_W-1]),
-          .word_user   (word_tag[USER_W-1:0]),
-          .word_last   (word_last),
-          .word_mode   (word_mode),
-          .done_valid  (dec_done_valid[index]),
-          .done_user   (dec_done_user[index*USER_W+:USER_W]),
-          .done_pass   (dec_done_crc[index]),
-          .rel_valid   (sch_rel_valid[index]),
-          .rel_send    (sch_rel_send[index]),
-          .send_valid  (send_valid[index]),
-          .send_buffer (send_buffer[index]),
-          .send_user   (send_user[index*USER_W+:USER_W]),
-          .send_mode   (send_mode[index]),
-          .rd_en       (rd_en[index]),
-          .rd_buffer   (rd_buffer[index]),
-          .rd_addr     (rd_addr[index*HD_ADDR_W+:HD_ADDR_W]),
-          .rd_data     (rd_data[index*PFD_BITS_W+:PFD_BITS_W]),
-          .sent_valid  (sent_valid[index]),
-          .sent_buffer (sent_buffer[index]),
-          .perr        (hd_perr[index])
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .alloc_ready  (alloc_ready),
+          .alloc_buffer (alloc_buffer),
+          .block_start  (block_start),
+          .word_valid   (word_valid),
+          .word_index   (word_index),
+          .word_data    (word_data),
+          .word_buffer  (word_tag[TAG_W-1]),
+          .word_user    (word_tag[USER_W-1:0]),
+          .word_last    (word_last),
+          .word_mode    (word_mode),
+          .done_valid   (dec_done_valid[index]),
+          .done_user    (dec_done_user[index*USER_W+:USER_W]),
+          .done_pass    (dec_done_crc[index]),
+          .rel_valid    (sch_rel_valid[index]),
+          .rel_send     (sch_rel_send[index]),
+          .send_valid   (send_valid[index]),
+          .send_buffer  (send_buffer[index]),
+          .send_user    (send_user[index*USER_W+:USER_W]),
+          .send_mode    (send_mode[index]),
+          .rd_en        (rd_en[index]),
+          .rd_buffer    (rd_buffer[index]),
+          .rd_addr      (rd_addr[index*HD_ADDR_W+:HD_ADDR_W]),
+          .rd_data      (rd_data[index*PFD_BITS_W+:PFD_BITS_W]),
+          .sent_valid   (sent_valid[index]),
+          .sent_buffer  (sent_buffer[index]),
+          .drop         (sch_dec_drop),
+          .flight_valid (flight_valid[index]),
+          .flight_buffer(flight_buffer[index]),
+          .perr         (hd_perr[index])
       );
 
       wire unused_lane = idle ^ ext_tag[TAG_W-1];
@@ -291,10 +300,14 @@ module pfd_dec (
       .rd_data           (rd_data),
       .sent_valid        (sent_valid),
       .sent_buffer       (sent_buffer),
+      .drop              (sch_dec_drop),
+      .flight_valid      (flight_valid),
+      .flight_buffer     (flight_buffer),
       .m_axis_bits_tvalid(m_axis_bits_tvalid),
       .m_axis_bits_tready(m_axis_bits_tready),
       .m_axis_bits_tdata (m_axis_bits_tdata),
       .m_axis_bits_tlast (m_axis_bits_tlast),
+      .beat              (dec_bits_beat),
       .idle              (dec_bits_idle)
   );
 

@@ -12,10 +12,14 @@ module pfd_dec_bits (
     rd_data,
     sent_valid,
     sent_buffer,
+    drop,
+    flight_valid,
+    flight_buffer,
     m_axis_bits_tvalid,
     m_axis_bits_tready,
     m_axis_bits_tdata,
     m_axis_bits_tlast,
+    beat,
     idle
 );
 
@@ -57,10 +61,14 @@ module pfd_dec_bits (
   input wire [LANES*WORD_W-1:0] rd_data;
   output wire [LANES-1:0] sent_valid;
   output wire [LANES-1:0] sent_buffer;
+  input wire drop;
+  output wire [LANES-1:0] flight_valid;
+  output wire [LANES-1:0] flight_buffer;
   output wire m_axis_bits_tvalid;
   input wire m_axis_bits_tready;
   output wire [WORD_W-1:0] m_axis_bits_tdata;
   output wire m_axis_bits_tlast;
+  output wire beat;
   output wire idle;
 
   // release order, lower user first when both lanes release in one cycle
@@ -89,6 +97,7 @@ module pfd_dec_bits (
     end
   end
 
+  // a drop empties the queue, including the packets released in the same cycle
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_head_q  <= {QUEUE_W{1'b0}};
@@ -97,7 +106,11 @@ module pfd_dec_bits (
       if (pop) begin
         queue_head_q <= queue_head_q + 1'b1;
       end
-      queue_count_q <= queue_count_q + {1'b0, pushes} - {{QUEUE_W{1'b0}}, pop};
+      if (drop) begin
+        queue_count_q <= {(QUEUE_W + 1) {1'b0}};
+      end else begin
+        queue_count_q <= queue_count_q + {1'b0, pushes} - {{QUEUE_W{1'b0}}, pop};
+      end
     end
   end
 
@@ -122,14 +135,24 @@ module pfd_dec_bits (
   wire fifo_out_valid;
   wire [WORD_W:0] fifo_out_data;
   wire [FIFO_COUNT_W-1:0] fifo_count;
+  wire fifo_pop = fifo_out_valid && m_axis_bits_tready;
+
+  // A header enters the FIFO only when it is empty, so it is valid on the port in the cycle
+  // after its write. A drop can then remove the packet without searching the FIFO.
+  wire fifo_clear = fifo_count == {FIFO_COUNT_W{1'b0}}
+      || (fifo_count == {{(FIFO_COUNT_W - 1) {1'b0}}, 1'b1} && fifo_pop);
+
+  // the packet being read is dropped while its header has not been on the port
+  wire unshown = phase_q == PH_HEADER || (phase_q == PH_PAYLOAD && pending_header_q);
+  wire drop_reader = drop && unshown;
 
   // a word is requested only while the FIFO has room for it besides the word in flight
   wire room = fifo_count + {{(FIFO_COUNT_W - 1) {1'b0}}, pending_q} < FIFO_FULL;
-  wire issue_header = phase_q == PH_HEADER && room;
-  wire issue_word = phase_q == PH_PAYLOAD && room;
+  wire issue_header = phase_q == PH_HEADER && !pending_q && fifo_clear && !drop;
+  wire issue_word = phase_q == PH_PAYLOAD && room && !drop_reader;
   wire issue_last = issue_word && count_q == (mode_q ? QAM_COUNT_LAST : QPSK_COUNT_LAST);
 
-  assign pop = phase_q == PH_IDLE && !queue_empty;
+  assign pop = phase_q == PH_IDLE && !queue_empty && !drop;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -148,31 +171,35 @@ module pfd_dec_bits (
       pending_header_q <= issue_header;
       pending_last_q   <= issue_last;
       pending_lane_q   <= lane_q;
-      case (phase_q)
-        PH_IDLE: begin
-          if (pop) begin
-            phase_q  <= PH_HEADER;
-            lane_q   <= queue_front[ENTRY_W-1];
-            buffer_q <= queue_front[ENTRY_W-2];
-            mode_q   <= queue_front[ENTRY_W-3];
-            header_q <= queue_front[WORD_W-1:0];
-          end
-        end
-        PH_HEADER: begin
-          if (issue_header) begin
-            phase_q <= PH_PAYLOAD;
-            count_q <= {COUNT_W{1'b0}};
-          end
-        end
-        default: begin
-          if (issue_word) begin
-            count_q <= count_q + 1'b1;
-            if (issue_last) begin
-              phase_q <= PH_IDLE;
+      if (drop_reader) begin
+        phase_q <= PH_IDLE;
+      end else begin
+        case (phase_q)
+          PH_IDLE: begin
+            if (pop) begin
+              phase_q  <= PH_HEADER;
+              lane_q   <= queue_front[ENTRY_W-1];
+              buffer_q <= queue_front[ENTRY_W-2];
+              mode_q   <= queue_front[ENTRY_W-3];
+              header_q <= queue_front[WORD_W-1:0];
             end
           end
-        end
-      endcase
+          PH_HEADER: begin
+            if (issue_header) begin
+              phase_q <= PH_PAYLOAD;
+              count_q <= {COUNT_W{1'b0}};
+            end
+          end
+          default: begin
+            if (issue_word) begin
+              count_q <= count_q + 1'b1;
+              if (issue_last) begin
+                phase_q <= PH_IDLE;
+              end
+            end
+          end
+        endcase
+      end
     end
   end
 
@@ -186,7 +213,7 @@ module pfd_dec_bits (
   ) u_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (pending_q),
+      .in_valid (pending_q && !(drop && pending_header_q)),
       .in_ready (fifo_in_ready),
       .in_data  ({pending_last_q, fifo_word}),
       .out_valid(fifo_out_valid),
@@ -203,12 +230,15 @@ module pfd_dec_bits (
       assign rd_addr[lane*ADDR_W+:ADDR_W] = count_q;
       assign sent_valid[lane] = issue_last && lane_q == lane;
       assign sent_buffer[lane] = buffer_q;
+      assign flight_valid[lane] = phase_q == PH_PAYLOAD && !unshown && lane_q == lane;
+      assign flight_buffer[lane] = buffer_q;
     end
   endgenerate
 
   assign m_axis_bits_tvalid = fifo_out_valid;
   assign m_axis_bits_tdata = fifo_out_data[WORD_W-1:0];
   assign m_axis_bits_tlast = fifo_out_data[WORD_W];
+  assign beat = fifo_pop;
   assign idle = queue_empty && phase_q == PH_IDLE && !pending_q && !fifo_out_valid;
 
   wire unused_fifo_ready = fifo_in_ready;

@@ -26,6 +26,9 @@ module pfd_dec_hd (
     rd_data,
     sent_valid,
     sent_buffer,
+    drop,
+    flight_valid,
+    flight_buffer,
     perr
 );
 
@@ -73,25 +76,29 @@ module pfd_dec_hd (
   output wire [WORD_W-1:0] rd_data;
   input wire sent_valid;
   input wire sent_buffer;
+  input wire drop;
+  input wire flight_valid;
+  input wire flight_buffer;
   output wire perr;
 
   // buffer states and the order in which decoded blocks wait for their decision
-  reg     [STATE_W-1:0] state_q                           [0:BUFFERS-1];
-  reg     [ USER_W-1:0] user_q                            [0:BUFFERS-1];
-  reg     [BUFFERS-1:0] mode_q;
-  reg     [        1:0] waiting_q;
-  reg                   waiting_first_q;
-  reg                   waiting_second_q;
-  reg                   last_buffer_q;
-  reg     [ USER_W-1:0] last_user_q;
+  reg [STATE_W-1:0] state_q[0:BUFFERS-1];
+  reg [USER_W-1:0] user_q[0:BUFFERS-1];
+  reg [BUFFERS-1:0] mode_q;
+  reg [1:0] waiting_q;
+  reg waiting_first_q;
+  reg waiting_second_q;
+  reg last_buffer_q;
+  reg [USER_W-1:0] last_user_q;
 
-  wire                  crc_done;
-  wire                  crc_pass;
-  wire                  decision_buffer = waiting_first_q;
-  wire                  free0 = state_q[0] == ST_FREE;
-  wire                  free1 = state_q[1] == ST_FREE;
+  wire crc_done;
+  wire crc_pass;
+  wire decision_buffer = waiting_first_q;
+  wire free0 = state_q[0] == ST_FREE;
+  wire free1 = state_q[1] == ST_FREE;
+  wire [BUFFERS-1:0] flight_mask = {flight_valid && flight_buffer, flight_valid && !flight_buffer};
 
-  integer               buffer;
+  integer buffer;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -122,7 +129,7 @@ module pfd_dec_hd (
       end
 
       if (rel_valid) begin
-        state_q[decision_buffer] <= rel_send ? ST_SENDING : ST_FREE;
+        state_q[decision_buffer] <= rel_send && !drop ? ST_SENDING : ST_FREE;
       end
 
       // decision queue, at most one entry waits while a block completes
@@ -137,6 +144,13 @@ module pfd_dec_hd (
 
       if (sent_valid) begin
         state_q[sent_buffer] <= ST_FREE;
+      end
+
+      // a drop frees every buffer waiting to send, all but the packet on the port
+      for (buffer = 0; buffer < BUFFERS; buffer = buffer + 1) begin
+        if (drop && state_q[buffer] == ST_SENDING && !flight_mask[buffer]) begin
+          state_q[buffer] <= ST_FREE;
+        end
       end
 
       if (crc_done && !rel_valid) begin

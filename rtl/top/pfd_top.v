@@ -611,6 +611,7 @@ module pfd_top (
       .sch_rel_send        (sch_rel_send),
       .sch_rel_header      (sch_rel_header),
       .dec_bits_idle       (dec_bits_idle),
+      .sch_dec_drop        (1'b0),
       .dec_perr            (dec_perr),
       .ctl_trellis_wr_valid(ctl_trellis_wr_valid),
       .ctl_trellis_table   (ctl_trellis_table),

@@ -35,6 +35,8 @@
   logic [  1:0] sch_rel_send;
   logic [ 63:0] sch_rel_header;
   wire          dec_bits_idle;
+  wire          dec_bits_beat;
+  logic         sch_dec_drop;
   wire          dec_perr;
   wire          m_axis_bits_tvalid;
   logic         m_axis_bits_tready;
@@ -72,6 +74,8 @@
       .sch_rel_send        (sch_rel_send),
       .sch_rel_header      (sch_rel_header),
       .dec_bits_idle       (dec_bits_idle),
+      .dec_bits_beat       (dec_bits_beat),
+      .sch_dec_drop        (sch_dec_drop),
       .dec_perr            (dec_perr),
       .m_axis_bits_tvalid  (m_axis_bits_tvalid),
       .m_axis_bits_tready  (m_axis_bits_tready),
@@ -297,6 +301,7 @@
     sch_rel_valid  = 2'b00;
     sch_rel_send   = 2'b00;
     sch_rel_header = 64'd0;
+    sch_dec_drop   = 1'b0;
     forever begin
       released.delete();
       released_user.delete();
