@@ -19,6 +19,8 @@ module pfd_sch (
     ctl_abort_valid,
     ctl_abort_all,
     ctl_abort_tag,
+    ctl_rx_timeout,
+    ctl_proc_timeout,
     sch_parity_err,
     sch_busy_rx,
     sch_busy_proc,
@@ -33,6 +35,9 @@ module pfd_sch (
     fft_rx_shift,
     fft_rx_age,
     fft_rx_captured,
+    fft_rx_beat,
+    sch_rx_stop,
+    sch_rx_stop_slot,
     sch_fwd_start,
     sch_fwd_src,
     sch_fwd_slot,
@@ -117,6 +122,8 @@ module pfd_sch (
     sch_rel_send,
     sch_rel_header,
     dec_bits_idle,
+    dec_bits_beat,
+    sch_dec_drop,
     dec_perr
 );
 
@@ -150,6 +157,8 @@ module pfd_sch (
   input wire ctl_abort_valid;
   input wire ctl_abort_all;
   input wire [PFD_TAG_W-1:0] ctl_abort_tag;
+  input wire [31:0] ctl_rx_timeout;
+  input wire [31:0] ctl_proc_timeout;
   output reg sch_parity_err;
   output wire sch_busy_rx;
   output wire sch_busy_proc;
@@ -164,6 +173,9 @@ module pfd_sch (
   input wire [SHIFT_W-1:0] fft_rx_shift;
   input wire [AGE_W-1:0] fft_rx_age;
   input wire fft_rx_captured;
+  input wire fft_rx_beat;
+  output wire sch_rx_stop;
+  output wire sch_rx_stop_slot;
   output wire sch_fwd_start;
   output wire sch_fwd_src;
   output wire sch_fwd_slot;
@@ -248,6 +260,8 @@ module pfd_sch (
   output wire [LANES-1:0] sch_rel_send;
   output wire [LANES*PFD_BITS_W-1:0] sch_rel_header;
   input wire dec_bits_idle;
+  input wire dec_bits_beat;
+  output wire sch_dec_drop;
   input wire dec_perr;
 
   // estimates framer and slots
@@ -260,6 +274,8 @@ module pfd_sch (
   wire [CODE_W-1:0] est_code;
   wire [AGE_W-1:0] est_age;
   wire est_captured;
+  wire est_beat;
+  wire est_job_stop;
   wire est_rd_en;
   wire est_rd_slot;
   wire [PFD_LOG2N-1:0] est_rd_addr;
@@ -279,6 +295,7 @@ module pfd_sch (
       .s_axis_est_tlast (s_axis_est_tlast),
       .job_valid        (est_job_valid),
       .job_block        (est_job_block),
+      .job_stop         (est_job_stop),
       .slot_free        (est_slot_free),
       .est_take         (est_take),
       .est_take_slot    (est_take_slot),
@@ -286,6 +303,7 @@ module pfd_sch (
       .est_code         (est_code),
       .est_age          (est_age),
       .est_captured     (est_captured),
+      .est_beat         (est_beat),
       .rd_en            (est_rd_en),
       .rd_slot          (est_rd_slot),
       .rd_addr          (est_rd_addr),
@@ -303,6 +321,7 @@ module pfd_sch (
   wire head_sslot;
   wire head_eslot;
   wire [SHIFT_W-1:0] head_shift;
+  wire head_abort;
   wire head_slot_release;
   wire head_finish;
   wire [CODE_W-1:0] finish_code;
@@ -316,6 +335,10 @@ module pfd_sch (
       .rst_n                (rst_n),
       .ctl_job_valid        (ctl_job_valid),
       .ctl_job_desc         (ctl_job_desc),
+      .ctl_abort_valid      (ctl_abort_valid),
+      .ctl_abort_all        (ctl_abort_all),
+      .ctl_abort_tag        (ctl_abort_tag),
+      .ctl_rx_timeout       (ctl_rx_timeout),
       .sch_job_take         (sch_job_take),
       .sch_bind_valid       (sch_bind_valid),
       .sch_bind_slot        (sch_bind_slot),
@@ -331,12 +354,17 @@ module pfd_sch (
       .est_code             (est_code),
       .est_age              (est_age),
       .est_captured         (est_captured),
+      .est_beat             (est_beat),
+      .est_job_stop         (est_job_stop),
       .fft_rx_done          (fft_rx_done),
       .fft_rx_slot          (fft_rx_slot),
       .fft_rx_code          (fft_rx_code),
       .fft_rx_shift         (fft_rx_shift),
       .fft_rx_age           (fft_rx_age),
       .fft_rx_captured      (fft_rx_captured),
+      .fft_rx_beat          (fft_rx_beat),
+      .sch_rx_stop          (sch_rx_stop),
+      .sch_rx_stop_slot     (sch_rx_stop_slot),
       .head_valid           (head_valid),
       .head_ready           (head_ready),
       .head_code            (head_code),
@@ -344,6 +372,7 @@ module pfd_sch (
       .head_sslot           (head_sslot),
       .head_eslot           (head_eslot),
       .head_shift           (head_shift),
+      .head_abort           (head_abort),
       .head_slot_release    (head_slot_release),
       .head_finish          (head_finish),
       .finish_code          (finish_code),
@@ -383,6 +412,8 @@ module pfd_sch (
   wire [USER_W-1:0] gather_user;
   wire buf_perr;
   wire parity_event = est_perr || buf_perr || fft_perr || ic_perr || ilv_perr || dec_perr;
+  wire progress = sch_pass_valid || fft_fwd_valid || fft_inv_valid || ilv_gather_valid ||
+      (|dec_done_valid) || dec_bits_beat;
 
   pfd_sch_seq u_seq (
       .clk              (clk),
@@ -394,6 +425,7 @@ module pfd_sch (
       .head_sslot       (head_sslot),
       .head_eslot       (head_eslot),
       .head_shift       (head_shift),
+      .head_abort       (head_abort),
       .head_retired     (head_retired),
       .head_slot_release(head_slot_release),
       .head_finish      (head_finish),
@@ -469,6 +501,9 @@ module pfd_sch (
       .sch_rel_header   (sch_rel_header),
       .dec_bits_idle    (dec_bits_idle),
       .parity_event     (parity_event),
+      .ctl_proc_timeout (ctl_proc_timeout),
+      .progress         (progress),
+      .sch_dec_drop     (sch_dec_drop),
       .busy_proc        (sch_busy_proc)
   );
 
@@ -544,8 +579,5 @@ module pfd_sch (
       sch_parity_err <= parity_event;
     end
   end
-
-  // abort is not handled yet
-  wire unused_abort = ctl_abort_valid || ctl_abort_all || (|ctl_abort_tag);
 
 endmodule

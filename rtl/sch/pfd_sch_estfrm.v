@@ -9,6 +9,7 @@ module pfd_sch_estfrm (
     s_axis_est_tlast,
     job_valid,
     job_block,
+    job_stop,
     slot_free,
     est_take,
     est_take_slot,
@@ -16,6 +17,7 @@ module pfd_sch_estfrm (
     est_code,
     est_age,
     est_captured,
+    est_beat,
     rd_en,
     rd_slot,
     rd_addr,
@@ -51,6 +53,7 @@ module pfd_sch_estfrm (
   input wire s_axis_est_tlast;
   input wire job_valid;
   input wire [PFD_BLOCK_W-1:0] job_block;
+  input wire job_stop;
   input wire [1:0] slot_free;
   output wire est_take;
   output wire est_take_slot;
@@ -58,6 +61,7 @@ module pfd_sch_estfrm (
   output wire [CODE_W-1:0] est_code;
   output wire [AGE_W-1:0] est_age;
   output wire est_captured;
+  output wire est_beat;
   input wire rd_en;
   input wire rd_slot;
   input wire [PFD_LOG2N-1:0] rd_addr;
@@ -149,12 +153,14 @@ module pfd_sch_estfrm (
   reg [PFD_N0_W-1:0] n0_q[0:1];
   reg [PFD_EH_W-1:0] eh_q[0:1];
 
-  // ready and decisions, new blocks are bound only while enabled
-  wire ours = ctl_enable && in_valid && start_beat && job_valid;
+  // ready and decisions, new blocks are bound only while enabled. A stopped job is finished without
+  // a look at the port, and a capture it cuts short leaves the rest of its block to be discarded.
+  wire stop = job_valid && job_stop;
+  wire ours = ctl_enable && in_valid && start_beat && job_valid && !stop;
   wire hold_wait = !capture_q && ours && block_same && !slot_available;
   wire hold_missing = !capture_q && ours && block_newer;
   wire hold_early = capture_q && in_valid && start_beat;
-  wire ready = !hold_wait && !hold_missing && !hold_early;
+  wire ready = !hold_wait && !hold_missing && !hold_early && !stop;
   wire beat = in_valid && ready;
   wire take = beat && !capture_q && ours && block_same;
   wire capture_beat = beat && capture_q;
@@ -163,7 +169,7 @@ module pfd_sch_estfrm (
   wire take_short = take && in_last;
   wire done_ok = last_expected && in_last;
   wire done_long = last_expected && !in_last;
-  wire finish = done_ok || done_long || ended_short || take_short || hold_missing || hold_early;
+  wire finish = done_ok || done_long || ended_short || take_short || hold_missing || hold_early || stop;
 
   reg [CODE_W-1:0] code;
 
@@ -272,7 +278,8 @@ module pfd_sch_estfrm (
   assign est_done = finish;
   assign est_code = code;
   assign est_age = finish_taken ? in_age : last_age_q;
-  assign est_captured = !hold_missing;
+  assign est_captured = !hold_missing && !stop;
+  assign est_beat = take || capture_beat || hold_wait;
   assign rd_h = slot_rdata[read_slot_q];
   assign perr = |slot_perr;
 

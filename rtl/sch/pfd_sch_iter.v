@@ -4,7 +4,7 @@ module pfd_sch_iter (
     head_desc,
     job_begin,
     job_active,
-    job_parity,
+    job_failed,
     pass_start,
     iteration,
     fft_fwd_idle,
@@ -64,7 +64,7 @@ module pfd_sch_iter (
   input wire [PFD_DESC_W-1:0] head_desc;
   input wire job_begin;
   input wire job_active;
-  input wire job_parity;
+  input wire job_failed;
   input wire pass_start;
   input wire [ITER_W-1:0] iteration;
   input wire fft_fwd_idle;
@@ -200,7 +200,7 @@ module pfd_sch_iter (
 
   // pfd_ilv takes a gather while another runs, and the forward engine starts each one when it is
   // idle, which is no later than the last beat of the one before
-  wire gather_go = job_active && (queue_count_q != 2'd2) && (|gather_pending);
+  wire gather_go = job_active && !job_failed && (queue_count_q != 2'd2) && (|gather_pending);
   wire gather_pop = ilv_gather_valid && ilv_gather_last;
 
   assign soft_user = queue_user_q[queue_fwd_q[0]];
@@ -260,8 +260,8 @@ module pfd_sch_iter (
     end
   end
 
-  // a job with a recorded parity error drops every later block, and the user state below still
-  // follows lane_release so that the lanes and gathers drain as for a clean job
+  // a failed job releases every later decision without its packet, so the iteration drains as
+  // one in which no user goes on
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_rel_valid  <= {LANES{1'b0}};
@@ -271,7 +271,7 @@ module pfd_sch_iter (
       sch_rel_valid <= dec_done_valid;
       for (lane = 0; lane < LANES; lane = lane + 1) begin
         if (dec_done_valid[lane]) begin
-          sch_rel_send[lane] <= lane_release[lane] && !job_parity;
+          sch_rel_send[lane] <= lane_release[lane] && !job_failed;
           sch_rel_header[lane*PFD_BITS_W+:PFD_BITS_W] <= {
             15'd0,
             job_modes[lane_user[lane]],
@@ -330,8 +330,8 @@ module pfd_sch_iter (
         if (dec_done_valid[lane]) begin
           iters_q[lane_user[lane]*ITER_W+:ITER_W] <= iteration;
           decided_q[lane_user[lane]] <= 1'b1;
-          continue_q[lane_user[lane]] <= !lane_release[lane];
-          released_q[lane_user[lane]] <= lane_release[lane];
+          continue_q[lane_user[lane]] <= !lane_release[lane] && !job_failed;
+          released_q[lane_user[lane]] <= lane_release[lane] || job_failed;
           crc_ok_q[lane_user[lane]] <= lane_crc_ok[lane];
         end
         if (map_var_valid[lane]) begin

@@ -3,6 +3,10 @@ module pfd_sch_jobs (
     rst_n,
     ctl_job_valid,
     ctl_job_desc,
+    ctl_abort_valid,
+    ctl_abort_all,
+    ctl_abort_tag,
+    ctl_rx_timeout,
     sch_job_take,
     sch_bind_valid,
     sch_bind_slot,
@@ -18,12 +22,17 @@ module pfd_sch_jobs (
     est_code,
     est_age,
     est_captured,
+    est_beat,
+    est_job_stop,
     fft_rx_done,
     fft_rx_slot,
     fft_rx_code,
     fft_rx_shift,
     fft_rx_age,
     fft_rx_captured,
+    fft_rx_beat,
+    sch_rx_stop,
+    sch_rx_stop_slot,
     head_valid,
     head_ready,
     head_code,
@@ -31,6 +40,7 @@ module pfd_sch_jobs (
     head_sslot,
     head_eslot,
     head_shift,
+    head_abort,
     head_slot_release,
     head_finish,
     finish_code,
@@ -65,11 +75,17 @@ module pfd_sch_jobs (
   localparam [CODE_W-1:0] CODE_INVALID = PFD_ST_INVALID[CODE_W-1:0];
   localparam [CODE_W-1:0] CODE_MALFORMED = PFD_ST_MALFORMED[CODE_W-1:0];
   localparam [CODE_W-1:0] CODE_MISSING = PFD_ST_MISSING[CODE_W-1:0];
+  localparam [CODE_W-1:0] CODE_ABORTED = PFD_ST_ABORTED[CODE_W-1:0];
+  localparam [CODE_W-1:0] CODE_TIMEOUT = PFD_ST_TIMEOUT[CODE_W-1:0];
 
   input wire clk;
   input wire rst_n;
   input wire ctl_job_valid;
   input wire [PFD_DESC_W-1:0] ctl_job_desc;
+  input wire ctl_abort_valid;
+  input wire ctl_abort_all;
+  input wire [PFD_TAG_W-1:0] ctl_abort_tag;
+  input wire [CYCLES_W-1:0] ctl_rx_timeout;
   output wire sch_job_take;
   output reg sch_bind_valid;
   output reg sch_bind_slot;
@@ -85,12 +101,17 @@ module pfd_sch_jobs (
   input wire [CODE_W-1:0] est_code;
   input wire [CYCLES_W-1:0] est_age;
   input wire est_captured;
+  input wire est_beat;
+  output wire est_job_stop;
   input wire fft_rx_done;
   input wire fft_rx_slot;
   input wire [CODE_W-1:0] fft_rx_code;
   input wire [SHIFT_W-1:0] fft_rx_shift;
   input wire [CYCLES_W-1:0] fft_rx_age;
   input wire fft_rx_captured;
+  input wire fft_rx_beat;
+  output reg sch_rx_stop;
+  output reg sch_rx_stop_slot;
   output wire head_valid;
   output wire head_ready;
   output wire [CODE_W-1:0] head_code;
@@ -98,6 +119,7 @@ module pfd_sch_jobs (
   output wire head_sslot;
   output wire head_eslot;
   output wire [SHIFT_W-1:0] head_shift;
+  output wire head_abort;
   input wire head_slot_release;
   input wire head_finish;
   input wire [CODE_W-1:0] finish_code;
@@ -114,6 +136,9 @@ module pfd_sch_jobs (
   output reg sch_slot_release;
   output reg sch_slot_release_slot;
   output wire busy_rx;
+
+  integer entry;
+  integer failed;
 
   // taken jobs in push order, one flag per job, set for an INVALID one
   reg [ORDER_DEPTH-1:0] order_invalid_q;
@@ -132,6 +157,10 @@ module pfd_sch_jobs (
   reg [SHIFT_W-1:0] shift_q[0:ENTRIES-1];
   reg [CYCLES_W-1:0] cycles_q[0:ENTRIES-1];
   reg [ENTRIES-1:0] captured_q;
+  reg [ENTRIES-1:0] fail_q;
+  reg [ENTRIES-1:0] fail_rx_q;
+  reg [ENTRIES-1:0] fail_timeout_q;
+  reg [ENTRIES-1:0] stop_sent_q;
   reg [ENTRY_W:0] head_q;
   reg [ENTRY_W:0] tail_q;
   reg [ENTRY_W:0] est_ptr_q;
@@ -187,6 +216,105 @@ module pfd_sch_jobs (
     end
   end
 
+  // abort of the bound jobs and of the job taken in this cycle, an INVALID job is never bound
+  wire [ENTRY_W:0] ring_count = tail_q - head_q;
+  wire abort_take = ctl_abort_valid && bind_job &&
+      (ctl_abort_all || (ctl_job_desc[PFD_D_TAG+:PFD_TAG_W] == ctl_abort_tag));
+  wire [ENTRIES-1:0] abort_hit;
+  wire [ENTRIES-1:0] rx_ended;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < ENTRIES; slot = slot + 1) begin : g_abort
+      localparam [ENTRY_W-1:0] INDEX = slot;
+      wire [ENTRY_W-1:0] offset = INDEX - head_index;
+      wire in_ring = ({1'b0, offset} < ring_count);
+      wire tag_match = ctl_abort_all || (desc_q[slot][PFD_D_TAG+:PFD_TAG_W] == ctl_abort_tag);
+
+      assign rx_ended[slot]  = est_done_q[slot] && fft_done_q[slot];
+      assign abort_hit[slot] = ctl_abort_valid && in_ring && tag_match && !fail_q[slot];
+    end
+  endgenerate
+
+  // input watchdog on the oldest job that a framer has not reported
+  wire [ENTRY_W:0] est_distance = est_ptr_q - head_q;
+  wire [ENTRY_W:0] fft_distance = fft_ptr_q - head_q;
+  wire [ENTRY_W:0] watch_ptr = (est_distance <= fft_distance) ? est_ptr_q : fft_ptr_q;
+  wire [ENTRY_W-1:0] watch_index = watch_ptr[ENTRY_W-1:0];
+  wire watch_valid = (watch_ptr != tail_q);
+  wire watch_beat = (fft_rx_beat && (fft_ptr_q == watch_ptr)) || (est_beat && (est_ptr_q == watch_ptr));
+
+  reg [ENTRY_W:0] watch_prev_q;
+  reg watch_prev_valid_q;
+  reg [CYCLES_W-1:0] watch_count_q;
+  reg [CYCLES_W-1:0] watch_limit_q;
+
+  wire watch_off = (ctl_rx_timeout == {CYCLES_W{1'b0}});
+  wire watch_restart = !watch_valid || !watch_prev_valid_q || (watch_ptr != watch_prev_q) || watch_beat ||
+      watch_off || (ctl_rx_timeout != watch_limit_q);
+  wire [CYCLES_W-1:0] watch_count = watch_restart ? {CYCLES_W{1'b0}} :
+      (&watch_count_q) ? watch_count_q : watch_count_q + 1'b1;
+  wire watch_expire = watch_valid && !watch_off && (watch_count == ctl_rx_timeout) && !fail_q[watch_index];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_prev_q       <= {(ENTRY_W + 1) {1'b0}};
+      watch_prev_valid_q <= 1'b0;
+      watch_count_q      <= {CYCLES_W{1'b0}};
+      watch_limit_q      <= {CYCLES_W{1'b0}};
+    end else begin
+      watch_prev_q       <= watch_ptr;
+      watch_prev_valid_q <= watch_valid;
+      watch_count_q      <= watch_count;
+      watch_limit_q      <= ctl_rx_timeout;
+    end
+  end
+
+  // stops to pfd_fft, for the two jobs its framers may hold, oldest first
+  wire [ENTRY_W:0] fft_second_ptr = fft_ptr_q + 1'b1;
+  wire [ENTRY_W-1:0] fft_second_index = fft_second_ptr[ENTRY_W-1:0];
+  wire stop_first = (fft_ptr_q != tail_q) && !fft_rx_done && fail_rx_q[fft_index] && !stop_sent_q[fft_index];
+  wire stop_second = (fft_ptr_q != tail_q) && (fft_second_ptr != tail_q) && fail_rx_q[fft_second_index] &&
+      !stop_sent_q[fft_second_index];
+  wire stop_issue = stop_first || stop_second;
+  wire [ENTRY_W-1:0] stop_index = stop_first ? fft_index : fft_second_index;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_q           <= {ENTRIES{1'b0}};
+      fail_rx_q        <= {ENTRIES{1'b0}};
+      fail_timeout_q   <= {ENTRIES{1'b0}};
+      stop_sent_q      <= {ENTRIES{1'b0}};
+      sch_rx_stop      <= 1'b0;
+      sch_rx_stop_slot <= 1'b0;
+    end else begin
+      for (failed = 0; failed < ENTRIES; failed = failed + 1) begin
+        if (abort_hit[failed]) begin
+          fail_q[failed]    <= 1'b1;
+          fail_rx_q[failed] <= !rx_ended[failed];
+        end else if (watch_expire && (watch_index == failed[ENTRY_W-1:0])) begin
+          fail_q[failed]         <= 1'b1;
+          fail_rx_q[failed]      <= 1'b1;
+          fail_timeout_q[failed] <= 1'b1;
+        end
+      end
+      if (bind_job) begin
+        fail_q[tail_index]         <= abort_take;
+        fail_rx_q[tail_index]      <= abort_take;
+        fail_timeout_q[tail_index] <= 1'b0;
+        stop_sent_q[tail_index]    <= 1'b0;
+      end
+      if (stop_issue) begin
+        stop_sent_q[stop_index] <= 1'b1;
+      end
+
+      sch_rx_stop <= stop_issue;
+      if (stop_issue) begin
+        sch_rx_stop_slot <= sslot_q[stop_index];
+      end
+    end
+  end
+
   // cycles since the port took the latest last beat of each job, from the framers' reports
   wire [CYCLES_W-1:0] cycles_next[0:ENTRIES-1];
   wire [ENTRIES-1:0] captured_next;
@@ -217,7 +345,6 @@ module pfd_sch_jobs (
   endgenerate
 
   // bound job state
-  integer entry;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -291,7 +418,8 @@ module pfd_sch_jobs (
 
   // the retirement pulse follows by one cycle, and a job without input reports zero
   wire [CYCLES_W-1:0] head_age = older(cycles_q[head_index]);
-  wire [CYCLES_W-1:0] head_cycles = captured_q[head_index] ? head_age : {CYCLES_W{1'b0}};
+  wire [CYCLES_W-1:0] head_cycles = (captured_q[head_index] && !fail_rx_q[head_index]) ? head_age :
+      {CYCLES_W{1'b0}};
 
   // result of the head job
   always @(posedge clk or negedge rst_n) begin
@@ -375,7 +503,15 @@ module pfd_sch_jobs (
   assign est_slot_free = eslot_free_q;
   assign head_valid = !ring_empty;
   assign head_ready = !ring_empty && est_done_q[head_index] && fft_done_q[head_index];
-  assign head_code = head_malformed ? CODE_MALFORMED : head_missing ? CODE_MISSING : CODE_OK;
+  // a stop in reception decides at once, an abort after it only when the reception was clean
+  wire head_fail_rx = fail_rx_q[head_index];
+  wire head_fail = fail_q[head_index];
+  wire [CODE_W-1:0] head_fail_code = fail_timeout_q[head_index] ? CODE_TIMEOUT : CODE_ABORTED;
+
+  assign head_code = head_fail_rx ? head_fail_code : head_malformed ? CODE_MALFORMED :
+      head_missing ? CODE_MISSING : head_fail ? head_fail_code : CODE_OK;
+  assign head_abort = !ring_empty && head_fail;
+  assign est_job_stop = (est_ptr_q != tail_q) && fail_rx_q[est_index];
   assign head_desc = desc_q[head_index];
   assign head_sslot = sslot_q[head_index];
   assign head_eslot = eslot_q[head_index];

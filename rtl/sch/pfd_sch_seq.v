@@ -8,6 +8,7 @@ module pfd_sch_seq (
     head_sslot,
     head_eslot,
     head_shift,
+    head_abort,
     head_retired,
     head_slot_release,
     head_finish,
@@ -83,6 +84,9 @@ module pfd_sch_seq (
     sch_rel_header,
     dec_bits_idle,
     parity_event,
+    ctl_proc_timeout,
+    progress,
+    sch_dec_drop,
     busy_proc
 );
 
@@ -100,6 +104,9 @@ module pfd_sch_seq (
   localparam [CODE_W-1:0] CODE_OK = PFD_ST_OK[CODE_W-1:0];
   localparam [CODE_W-1:0] CODE_CRC = PFD_ST_CRC[CODE_W-1:0];
   localparam [CODE_W-1:0] CODE_PARITY = PFD_ST_PARITY[CODE_W-1:0];
+  localparam [CODE_W-1:0] CODE_ABORTED = PFD_ST_ABORTED[CODE_W-1:0];
+  localparam [CODE_W-1:0] CODE_WATCHDOG = PFD_ST_WATCHDOG[CODE_W-1:0];
+  localparam integer TIMER_W = 32;
   localparam [ITER_W-1:0] FIRST_ITERATION = 1;
   localparam [STREAM_W-1:0] FIRST_VBAR_STREAM = PFD_NA[STREAM_W-1:0];
 
@@ -119,6 +126,7 @@ module pfd_sch_seq (
   input wire head_sslot;
   input wire head_eslot;
   input wire [SHIFT_W-1:0] head_shift;
+  input wire head_abort;
   input wire head_retired;
   output wire head_slot_release;
   output wire head_finish;
@@ -194,6 +202,9 @@ module pfd_sch_seq (
   output wire [LANES*PFD_BITS_W-1:0] sch_rel_header;
   input wire dec_bits_idle;
   input wire parity_event;
+  input wire [TIMER_W-1:0] ctl_proc_timeout;
+  input wire progress;
+  output reg sch_dec_drop;
   output wire busy_proc;
 
   function [1:0] lowest_ant;
@@ -217,7 +228,11 @@ module pfd_sch_seq (
   reg [ITER_W-1:0] iteration_q;
   reg [PFD_NA-1:0] front_left_q;
   reg slot_released_q;
-  reg parity_q;
+  reg fail_q;
+  reg [CODE_W-1:0] fail_code_q;
+  reg dropped_q;
+  reg [TIMER_W-1:0] idle_count_q;
+  reg [TIMER_W-1:0] idle_limit_q;
   reg [1:0] drain_q;
 
   // state of the users and of the inverse feed
@@ -247,11 +262,11 @@ module pfd_sch_seq (
   wire front_go = (proc_q == P_FRONT) && fft_fwd_idle && soft_idle;
   wire front_end = front_go && (front_left_q == front_bit);
 
-  // iteration end and the barrier before the next pass
+  // iteration end and the barrier before the next pass, a failed job ends with its iteration
   wire iteration_end = (proc_q == P_ITER) && feed_done && !pass_busy && all_decided &&
-      (!any_continue || all_gathered);
-  wire next_pass = iteration_end && any_continue;
-  wire job_end = iteration_end && !any_continue;
+      (!any_continue || all_gathered || fail_q);
+  wire next_pass = iteration_end && any_continue && !fail_q;
+  wire job_end = iteration_end && (!any_continue || fail_q);
   assign pass_start = front_end || next_pass;
 
   always @(posedge clk or negedge rst_n) begin
@@ -312,14 +327,49 @@ module pfd_sch_seq (
   assign head_slot_release = (job_begin && !job_ok) ||
       ((proc_q == P_ITER) && !slot_released_q && ((r_complete & job_ants) == job_ants));
 
-  // parity errors mark the job in processing
+  // processing watchdog, restarted by every sign of progress
+  wire processing = (proc_q == P_FRONT) || (proc_q == P_ITER) || (proc_q == P_DRAIN);
+  wire watchdog_off = (ctl_proc_timeout == {TIMER_W{1'b0}});
+  wire idle_restart = !processing || progress || watchdog_off || (ctl_proc_timeout != idle_limit_q);
+  wire [TIMER_W-1:0] idle_count = idle_restart ? {TIMER_W{1'b0}} :
+      (&idle_count_q) ? idle_count_q : idle_count_q + 1'b1;
+  wire watchdog_expire = processing && !watchdog_off && (idle_count == ctl_proc_timeout);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      parity_q <= 1'b0;
-    end else if (job_begin) begin
-      parity_q <= 1'b0;
-    end else if (parity_event && (proc_q != P_IDLE)) begin
-      parity_q <= 1'b1;
+      idle_count_q <= {TIMER_W{1'b0}};
+      idle_limit_q <= {TIMER_W{1'b0}};
+    end else begin
+      idle_count_q <= idle_count;
+      idle_limit_q <= ctl_proc_timeout;
+    end
+  end
+
+  // the first failure of the job in processing decides its code, recorded a cycle after it is seen
+  wire fail_parity = parity_event && processing;
+  wire fail_abort = head_abort && processing;
+  wire fail_event = fail_parity || fail_abort || watchdog_expire;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_q       <= 1'b0;
+      fail_code_q  <= CODE_OK;
+      dropped_q    <= 1'b0;
+      sch_dec_drop <= 1'b0;
+    end else begin
+      if (job_begin) begin
+        fail_q    <= 1'b0;
+        dropped_q <= 1'b0;
+      end else begin
+        if (fail_event && !fail_q) begin
+          fail_q      <= 1'b1;
+          fail_code_q <= fail_parity ? CODE_PARITY : fail_abort ? CODE_ABORTED : CODE_WATCHDOG;
+        end
+        if (fail_q) begin
+          dropped_q <= 1'b1;
+        end
+      end
+      sch_dec_drop <= fail_q && !dropped_q;
     end
   end
 
@@ -353,7 +403,7 @@ module pfd_sch_seq (
       .head_desc       (head_desc),
       .job_begin       (job_begin),
       .job_active      (proc_q != P_IDLE),
-      .job_parity      (parity_q),
+      .job_failed      (fail_q),
       .pass_start      (pass_start),
       .iteration       (iteration_q),
       .fft_fwd_idle    (fft_fwd_idle),
@@ -444,7 +494,7 @@ module pfd_sch_seq (
   assign pass_fb = fb;
 
   assign head_finish = (job_begin && !job_ok) || ((proc_q == P_DRAIN) && (drain_q == 2'd3) && dec_bits_idle);
-  assign finish_code = (proc_q != P_DRAIN) ? head_code : parity_q ? CODE_PARITY :
+  assign finish_code = (proc_q != P_DRAIN) ? head_code : fail_q ? fail_code_q :
       ((crc_ok & job_users) == job_users) ? CODE_OK : CODE_CRC;
   assign finish_crc = (proc_q == P_DRAIN) ? crc_ok : {PFD_NU{1'b0}};
   assign finish_iters = (proc_q == P_DRAIN) ? iters : {(PFD_NU * ITER_W) {1'b0}};
