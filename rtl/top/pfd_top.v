@@ -146,6 +146,8 @@ module pfd_top (
   wire ctl_abort_valid;
   wire ctl_abort_all;
   wire [PFD_TAG_W-1:0] ctl_abort_tag;
+  wire [31:0] ctl_rx_timeout;
+  wire [31:0] ctl_proc_timeout;
   wire ctl_perm_cfg_valid;
   wire [BANK_W-1:0] ctl_perm_bank;
   wire ctl_perm_kind;
@@ -166,6 +168,7 @@ module pfd_top (
   wire [SHIFT_W-1:0] fft_rx_shift;
   wire [31:0] fft_rx_age;
   wire fft_rx_captured;
+  wire fft_rx_beat;
   wire fft_fwd_idle;
   wire fft_fwd_valid;
   wire [BEAT_W-1:0] fft_fwd_addr;
@@ -244,6 +247,7 @@ module pfd_top (
   wire [LANES*USER_W-1:0] dec_done_user;
   wire [LANES-1:0] dec_done_crc;
   wire dec_bits_idle;
+  wire dec_bits_beat;
   wire dec_perr;
   wire [TRELLIS_W-1:0] dec_trellis_rdata;
 
@@ -260,6 +264,9 @@ module pfd_top (
   wire sch_busy_proc;
   wire sch_bind_valid;
   wire sch_bind_slot;
+  wire sch_rx_stop;
+  wire sch_rx_stop_slot;
+  wire sch_dec_drop;
   wire [PFD_BLOCK_W-1:0] sch_bind_block;
   wire [PFD_NA-1:0] sch_bind_mask;
   wire [7:0] sch_bind_prefix;
@@ -356,6 +363,8 @@ module pfd_top (
       .ctl_abort_valid     (ctl_abort_valid),
       .ctl_abort_all       (ctl_abort_all),
       .ctl_abort_tag       (ctl_abort_tag),
+      .ctl_rx_timeout      (ctl_rx_timeout),
+      .ctl_proc_timeout    (ctl_proc_timeout),
       .ctl_perm_cfg_valid  (ctl_perm_cfg_valid),
       .ctl_perm_bank       (ctl_perm_bank),
       .ctl_perm_kind       (ctl_perm_kind),
@@ -415,8 +424,9 @@ module pfd_top (
       .fft_rx_shift         (fft_rx_shift),
       .fft_rx_age           (fft_rx_age),
       .fft_rx_captured      (fft_rx_captured),
-      .sch_rx_stop          (1'b0),
-      .sch_rx_stop_slot     (1'b0),
+      .fft_rx_beat          (fft_rx_beat),
+      .sch_rx_stop          (sch_rx_stop),
+      .sch_rx_stop_slot     (sch_rx_stop_slot),
       .sch_fwd_start        (sch_fwd_start),
       .sch_fwd_src          (sch_fwd_src),
       .sch_fwd_slot         (sch_fwd_slot),
@@ -613,7 +623,8 @@ module pfd_top (
       .sch_rel_send        (sch_rel_send),
       .sch_rel_header      (sch_rel_header),
       .dec_bits_idle       (dec_bits_idle),
-      .sch_dec_drop        (1'b0),
+      .dec_bits_beat       (dec_bits_beat),
+      .sch_dec_drop        (sch_dec_drop),
       .dec_perr            (dec_perr),
       .ctl_trellis_wr_valid(ctl_trellis_wr_valid),
       .ctl_trellis_table   (ctl_trellis_table),
@@ -649,6 +660,8 @@ module pfd_top (
       .ctl_abort_valid      (ctl_abort_valid),
       .ctl_abort_all        (ctl_abort_all),
       .ctl_abort_tag        (ctl_abort_tag),
+      .ctl_rx_timeout       (ctl_rx_timeout),
+      .ctl_proc_timeout     (ctl_proc_timeout),
       .sch_parity_err       (sch_parity_err),
       .sch_busy_rx          (sch_busy_rx),
       .sch_busy_proc        (sch_busy_proc),
@@ -663,6 +676,9 @@ module pfd_top (
       .fft_rx_shift         (fft_rx_shift),
       .fft_rx_age           (fft_rx_age),
       .fft_rx_captured      (fft_rx_captured),
+      .fft_rx_beat          (fft_rx_beat),
+      .sch_rx_stop          (sch_rx_stop),
+      .sch_rx_stop_slot     (sch_rx_stop_slot),
       .sch_fwd_start        (sch_fwd_start),
       .sch_fwd_src          (sch_fwd_src),
       .sch_fwd_slot         (sch_fwd_slot),
@@ -747,6 +763,8 @@ module pfd_top (
       .sch_rel_send         (sch_rel_send),
       .sch_rel_header       (sch_rel_header),
       .dec_bits_idle        (dec_bits_idle),
+      .dec_bits_beat        (dec_bits_beat),
+      .sch_dec_drop         (sch_dec_drop),
       .dec_perr             (dec_perr)
   );
 
