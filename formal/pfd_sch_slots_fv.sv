@@ -8,6 +8,13 @@ module pfd_sch_slots_fv (
     input logic s_axis_est_tlast,
     input logic ctl_job_valid,
     input logic [116:0] ctl_job_desc,
+    input logic ctl_abort_valid,
+    input logic ctl_abort_all,
+    input logic [7:0] ctl_abort_tag,
+    input logic [1:0] ctl_rx_timeout,
+    input logic fft_rx_beat,
+    input logic [31:0] fft_rx_age,
+    input logic fft_rx_captured,
     input logic fft_rx_done,
     input logic fft_rx_slot,
     input logic [3:0] fft_rx_code,
@@ -29,6 +36,10 @@ module pfd_sch_slots_fv (
   localparam int Taken = PFD_QUEUE_DEPTH;
   localparam int PositionWidth = 2;
   localparam logic [3:0] CodeInvalid = 4'(PFD_ST_INVALID);
+  localparam logic [3:0] CodeAborted = 4'(PFD_ST_ABORTED);
+  localparam logic [3:0] CodeTimeout = 4'(PFD_ST_TIMEOUT);
+  localparam logic [3:0] CodeOk = 4'(PFD_ST_OK);
+  localparam logic [3:0] CodeCrc = 4'(PFD_ST_CRC);
 
   // the first step is in reset, later resets may come at any step
   logic first_step = 1'b1;
@@ -52,6 +63,10 @@ module pfd_sch_slots_fv (
   logic                   est_take_slot;
   logic                   est_done;
   logic [            3:0] est_code;
+  logic                   est_beat;
+  logic [           31:0] est_age;
+  logic                   est_captured;
+  logic                   est_job_stop;
   logic [PFD_H_BUS_W-1:0] est_rd_h;
   logic [ 2*PFD_N0_W-1:0] slot_n0;
   logic [ 2*PFD_EH_W-1:0] slot_eh;
@@ -68,11 +83,15 @@ module pfd_sch_slots_fv (
       .s_axis_est_tlast (s_axis_est_tlast),
       .job_valid        (est_job_valid),
       .job_block        (est_job_block),
+      .job_stop         (est_job_stop),
       .slot_free        (est_slot_free),
       .est_take         (est_take),
       .est_take_slot    (est_take_slot),
       .est_done         (est_done),
       .est_code         (est_code),
+      .est_age          (est_age),
+      .est_captured     (est_captured),
+      .est_beat         (est_beat),
       .rd_en            (est_rd_en),
       .rd_slot          (est_rd_slot),
       .rd_addr          (est_rd_addr),
@@ -95,6 +114,7 @@ module pfd_sch_slots_fv (
   logic                   head_sslot;
   logic                   head_eslot;
   logic [            3:0] head_shift;
+  logic                   head_abort;
   logic                   head_retired;
   logic                   sch_retire_valid;
   logic [            3:0] sch_retire_code;
@@ -105,12 +125,18 @@ module pfd_sch_slots_fv (
   logic                   sch_slot_release;
   logic                   sch_slot_release_slot;
   logic                   busy_rx;
+  logic                   sch_rx_stop;
+  logic                   sch_rx_stop_slot;
 
   pfd_sch_jobs u_jobs (
       .clk                  (clk),
       .rst_n                (rst_n),
       .ctl_job_valid        (ctl_job_valid),
       .ctl_job_desc         (ctl_job_desc),
+      .ctl_abort_valid      (ctl_abort_valid),
+      .ctl_abort_all        (ctl_abort_all),
+      .ctl_abort_tag        (ctl_abort_tag),
+      .ctl_rx_timeout       (32'(ctl_rx_timeout)),
       .sch_job_take         (sch_job_take),
       .sch_bind_valid       (sch_bind_valid),
       .sch_bind_slot        (sch_bind_slot),
@@ -124,10 +150,19 @@ module pfd_sch_slots_fv (
       .est_take_slot        (est_take_slot),
       .est_done             (est_done),
       .est_code             (est_code),
+      .est_age              (est_age),
+      .est_captured         (est_captured),
+      .est_beat             (est_beat),
+      .est_job_stop         (est_job_stop),
       .fft_rx_done          (fft_rx_done),
       .fft_rx_slot          (fft_rx_slot),
       .fft_rx_code          (fft_rx_code),
       .fft_rx_shift         (fft_rx_shift),
+      .fft_rx_age           (fft_rx_age),
+      .fft_rx_captured      (fft_rx_captured),
+      .fft_rx_beat          (fft_rx_beat),
+      .sch_rx_stop          (sch_rx_stop),
+      .sch_rx_stop_slot     (sch_rx_stop_slot),
       .head_valid           (head_valid),
       .head_ready           (head_ready),
       .head_code            (head_code),
@@ -135,6 +170,7 @@ module pfd_sch_slots_fv (
       .head_sslot           (head_sslot),
       .head_eslot           (head_eslot),
       .head_shift           (head_shift),
+      .head_abort           (head_abort),
       .head_slot_release    (head_slot_release),
       .head_finish          (head_finish),
       .finish_code          (finish_code),
@@ -165,6 +201,12 @@ module pfd_sch_slots_fv (
   logic [        Bound-1:0] finished;
   logic [              3:0] code           [Bound];
   logic [              2:0] bound_count;
+  logic [              7:0] tag            [Bound];
+  logic [        Bound-1:0] failed;
+  logic [        Bound-1:0] fail_rx;
+  logic [        Bound-1:0] fail_timeout;
+  logic [        Bound-1:0] stop_sent;
+  logic [        Bound-1:0] finish_failed;
 
   // the estimates framer and pfd_fft serve the oldest bound job they have not reported
   logic [PositionWidth-1:0] est_position;
@@ -224,7 +266,24 @@ module pfd_sch_slots_fv (
           (released[0] || head_slot_release)));
       assume (!head_slot_release || (bound_count != '0 && head_ready && !released[0]));
       assume (!fft_rx_done || fft_any);
+      assume (!(head_finish && bound_count != '0 && fail_rx[0]) || finish_code == head_code);
+      assume (!(head_finish && bound_count != '0 && failed[0]) ||
+          (finish_code != CodeOk && finish_code != CodeCrc));
     end
+  end
+
+  // aborts and input timeouts of the bound jobs, and the stops they send to pfd_fft
+  logic [2:0] est_served;
+  logic [2:0] fft_served;
+  logic [2:0] watch_position;
+  logic [2:0] stop_position;
+  logic       abort_of_take;
+
+  always @* begin
+    watch_position = (est_served <= fft_served) ? est_served : fft_served;
+    stop_position = 3'(2'(u_jobs.stop_index - u_jobs.head_q[1:0]));
+    abort_of_take = ctl_abort_valid && !ctl_job_desc[PFD_D_INVALID] &&
+        (ctl_abort_all || ctl_job_desc[7:0] == ctl_abort_tag);
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -239,6 +298,11 @@ module pfd_sch_slots_fv (
       released      <= '0;
       finished      <= '0;
       bound_count   <= '0;
+      failed        <= '0;
+      fail_rx       <= '0;
+      fail_timeout  <= '0;
+      stop_sent     <= '0;
+      finish_failed <= '0;
     end else begin
       logic [Taken-1:0] invalid_next;
       logic [      4:0] count_next;
@@ -251,6 +315,13 @@ module pfd_sch_slots_fv (
       logic [Bound-1:0] finished_next;
       logic [      3:0] code_next     [Bound];
       logic [      2:0] bound_next;
+      logic [      7:0] tag_next      [Bound];
+      logic [Bound-1:0] failed_next;
+      logic [Bound-1:0] fail_rx_next;
+      logic [Bound-1:0] timeout_next;
+      logic [Bound-1:0] stop_next;
+      logic [Bound-1:0] abort_now;
+      logic [Bound-1:0] finish_failed_next;
 
       invalid_next  = taken_invalid;
       count_next    = taken_count;
@@ -263,6 +334,30 @@ module pfd_sch_slots_fv (
       finished_next = finished;
       code_next     = code;
       bound_next    = bound_count;
+      tag_next      = tag;
+      failed_next   = failed;
+      fail_rx_next  = fail_rx;
+      timeout_next  = fail_timeout;
+      stop_next     = stop_sent;
+      finish_failed_next = finish_failed;
+
+      // an abort decides a job still receiving at once, else it is only recorded
+      for (int position = 0; position < Bound; position++) begin
+        abort_now[position] = ctl_abort_valid && 3'(position) < bound_count && !failed[position] &&
+            (ctl_abort_all || tag[position] == ctl_abort_tag);
+        if (abort_now[position]) begin
+          failed_next[position]  = 1'b1;
+          fail_rx_next[position] = !(est_reported[position] && fft_reported[position]);
+        end
+      end
+      if (u_jobs.watch_expire && !abort_now[PositionWidth'(watch_position)]) begin
+        failed_next[PositionWidth'(watch_position)]  = 1'b1;
+        fail_rx_next[PositionWidth'(watch_position)] = 1'b1;
+        timeout_next[PositionWidth'(watch_position)] = 1'b1;
+      end
+      if (u_jobs.stop_issue) begin
+        stop_next[PositionWidth'(stop_position)] = 1'b1;
+      end
 
       if (est_take) begin
         owns_next[est_position]  = 1'b1;
@@ -278,8 +373,9 @@ module pfd_sch_slots_fv (
         released_next[0] = 1'b1;
       end
       if (head_finish) begin
-        finished_next[0] = 1'b1;
-        code_next[0]     = finish_code;
+        finished_next[0]      = 1'b1;
+        code_next[0]          = finish_code;
+        finish_failed_next[0] = failed[0];
       end
 
       // retirement takes the oldest taken job, and the oldest bound one with it
@@ -297,8 +393,14 @@ module pfd_sch_slots_fv (
         finished_next = finished_next >> 1;
         for (int position = 0; position < Bound - 1; position++) begin
           code_next[position] = code_next[position+1];
+          tag_next[position]  = tag_next[position+1];
         end
-        bound_next = bound_next - 1'b1;
+        failed_next  = failed_next >> 1;
+        fail_rx_next = fail_rx_next >> 1;
+        timeout_next = timeout_next >> 1;
+        stop_next    = stop_next >> 1;
+        finish_failed_next = finish_failed_next >> 1;
+        bound_next   = bound_next - 1'b1;
       end
 
       if (sch_job_take) begin
@@ -311,6 +413,12 @@ module pfd_sch_slots_fv (
           fft_next[PositionWidth'(bound_next)]      = 1'b0;
           released_next[PositionWidth'(bound_next)] = 1'b0;
           finished_next[PositionWidth'(bound_next)] = 1'b0;
+          tag_next[PositionWidth'(bound_next)]      = ctl_job_desc[7:0];
+          failed_next[PositionWidth'(bound_next)]   = abort_of_take;
+          fail_rx_next[PositionWidth'(bound_next)]  = abort_of_take;
+          timeout_next[PositionWidth'(bound_next)]  = 1'b0;
+          stop_next[PositionWidth'(bound_next)]     = 1'b0;
+          finish_failed_next[PositionWidth'(bound_next)] = 1'b0;
           bound_next                                = bound_next + 1'b1;
         end
       end
@@ -326,6 +434,12 @@ module pfd_sch_slots_fv (
       finished      <= finished_next;
       code          <= code_next;
       bound_count   <= bound_next;
+      tag           <= tag_next;
+      failed        <= failed_next;
+      fail_rx       <= fail_rx_next;
+      fail_timeout  <= timeout_next;
+      stop_sent     <= stop_next;
+      finish_failed <= finish_failed_next;
     end
   end
 
@@ -338,13 +452,24 @@ module pfd_sch_slots_fv (
   logic       release_was_reported;
   logic       bind_was;
   logic       bind_was_slot;
+  logic       retire_was_failed;
+  logic       retire_was_stopped;
+  logic [3:0] retire_was_stop_code;
+  logic       stop_was;
+  logic       stop_was_slot;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       retire_was  <= 1'b0;
       release_was <= 1'b0;
       bind_was    <= 1'b0;
+      stop_was    <= 1'b0;
     end else begin
+      retire_was_failed    <= bound_count != '0 && finish_failed[0];
+      retire_was_stopped   <= bound_count != '0 && fail_rx[0];
+      retire_was_stop_code <= fail_timeout[0] ? CodeTimeout : CodeAborted;
+      stop_was             <= u_jobs.stop_issue;
+      stop_was_slot        <= sslot[PositionWidth'(stop_position)];
       retire_was           <= retire_now;
       retire_was_invalid   <= taken_invalid[0];
       retire_was_code      <= code[0];
@@ -394,9 +519,51 @@ module pfd_sch_slots_fv (
     end
   end
 
+  // an aborted or timed-out job retires with that code, and one stopped in reception with zero cycles
+  always @* begin
+    if (rst_n) begin
+      head_abort_flag : assert (head_abort == (bound_count != '0 && failed[0]));
+      head_stopped_code :
+      assert (!(bound_count != '0 && fail_rx[0]) ||
+          head_code == (fail_timeout[0] ? CodeTimeout : CodeAborted));
+      head_failed_code : assert (!(bound_count != '0 && failed[0]) || head_code != CodeOk);
+      retire_stopped :
+      assert (!(sch_retire_valid && !retire_was_invalid && retire_was_stopped) ||
+          (sch_retire_code == retire_was_stop_code && sch_retire_cycles == '0));
+      retire_failed :
+      assert (!(sch_retire_valid && !retire_was_invalid && retire_was_failed) ||
+          (sch_retire_code != CodeOk && sch_retire_code != CodeCrc));
+    end
+  end
+
+  // the input watchdog serves the oldest job that a framer has not reported
+  always @* begin
+    if (rst_n) begin
+      timeout_of_oldest :
+      assert (!u_jobs.watch_expire || (ctl_rx_timeout != '0 && watch_position < bound_count &&
+          3'(2'(u_jobs.watch_index - u_jobs.head_q[1:0])) == watch_position &&
+          !failed[PositionWidth'(watch_position)]));
+    end
+  end
+
+  // pfd_fft gets one stop for every stopped job that it has not reported, and only for such a job
+  always @* begin
+    if (rst_n) begin
+      stop_of_stopped :
+      assert (!u_jobs.stop_issue || (stop_position < bound_count &&
+          !fft_reported[PositionWidth'(stop_position)] && fail_rx[PositionWidth'(stop_position)] &&
+          !stop_sent[PositionWidth'(stop_position)]));
+      stop_of_oldest :
+      assert (!(fft_any && fail_rx[fft_position] && !stop_sent[fft_position] && !fft_rx_done) ||
+          (u_jobs.stop_issue && stop_position == 3'(fft_position)));
+      stop_pulse : assert (sch_rx_stop == stop_was && (!sch_rx_stop || sch_rx_stop_slot == stop_was_slot));
+      estimates_stop :
+      assert (!(est_any && fail_rx[est_position]) || (est_done && !est_take && !est_beat &&
+          !u_estfrm.in_ready));
+    end
+  end
+
   // induction strengthening, the job rings and the estimates framer follow the reference
-  logic [2:0] est_served;
-  logic [2:0] fft_served;
   logic [4:0] taken_bound;
   logic [1:0] owned_twice;
 
@@ -433,6 +600,10 @@ module pfd_sch_slots_fv (
       head_done_after_reports :
       assert (bound_count == '0 || !(finished[0] || released[0]) ||
           (est_reported[0] && fft_reported[0]));
+      finish_code_in_step :
+      assert (bound_count == '0 || !finished[0] ||
+          ((!fail_rx[0] || code[0] == (fail_timeout[0] ? CodeTimeout : CodeAborted)) &&
+           (!finish_failed[0] || (code[0] != CodeOk && code[0] != CodeCrc && failed[0]))));
       capture_in_step :
       assert (u_estfrm.capture_q == (est_any && owns[est_position]) &&
           (!u_estfrm.capture_q || eslot[est_position] == u_estfrm.slot_q));
@@ -452,6 +623,12 @@ module pfd_sch_slots_fv (
             (!owns[position] || u_jobs.eslot_q[index] == eslot[position]) &&
             u_jobs.est_done_q[index] == est_reported[position] &&
             u_jobs.fft_done_q[index] == fft_reported[position]);
+        failures_in_step :
+        assert (u_jobs.fail_q[index] == failed[position] && u_jobs.fail_rx_q[index] == fail_rx[position] &&
+            u_jobs.fail_timeout_q[index] == fail_timeout[position] &&
+            u_jobs.stop_sent_q[index] == stop_sent[position] &&
+            u_jobs.desc_q[index][7:0] == tag[position] && (!fail_timeout[position] || fail_rx[position]) &&
+            (!fail_rx[position] || failed[position]) && (!stop_sent[position] || fail_rx[position]));
         reports_in_order :
         assert ((3'(position) < est_served) == est_reported[position] &&
             (3'(position) < fft_served) == fft_reported[position] &&
@@ -475,6 +652,11 @@ module pfd_sch_slots_fv (
       cover (retire_bound_now && owns[0] && bound_count == 3'd2);
       cover (est_take && owned != 2'b00);
       cover (retire_now && taken_invalid[0] && bound_count != '0);
+      cover (sch_retire_valid && retire_was_stopped && sch_retire_code == CodeAborted);
+      cover (sch_retire_valid && retire_was_stopped && sch_retire_code == CodeTimeout);
+      cover (sch_retire_valid && retire_was_failed && !retire_was_stopped);
+      cover (u_jobs.stop_issue && stop_position != 3'(fft_position));
+      cover (est_any && fail_rx[est_position] && u_estfrm.capture_q);
     end
   end
 
