@@ -528,3 +528,200 @@ bind pfd_sch_estfrm pfd_sch_estfrm_checker u_estfrm_checker (
     .skid_main        (u_skid.main_valid_q),
     .skid_second      (u_skid.skid_valid_q)
 );
+
+// abort, watchdogs and failures of the processed job
+
+module pfd_sch_abort_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        ctl_abort_valid,
+    input logic        ctl_abort_all,
+    input logic [ 7:0] ctl_abort_tag,
+    input logic [31:0] ctl_rx_timeout,
+    input logic [31:0] ctl_proc_timeout,
+    input logic        sch_bind_valid,
+    input logic        sch_bind_slot,
+    input logic        fft_rx_done,
+    input logic        fft_rx_slot,
+    input logic        sch_rx_stop,
+    input logic        sch_rx_stop_slot,
+    input logic        sch_dec_drop,
+    input logic [ 1:0] sch_rel_valid,
+    input logic [ 1:0] sch_rel_send,
+    input logic        sch_gather_start,
+    input logic        sch_retire_valid,
+    input logic [ 3:0] sch_retire_code,
+    input logic [ 7:0] sch_retire_crc,
+    input logic [31:0] sch_retire_iters,
+    input logic [15:0] sch_retire_pivots,
+    input logic [31:0] sch_retire_cycles,
+    input logic        retire_bound,
+    input logic        head_fail_rx,
+    input logic        watch_expire,
+    input logic        est_stop,
+    input logic        est_ready,
+    input logic        est_done,
+    input logic        est_take,
+    input logic [ 2:0] proc_state,
+    input logic [ 7:0] head_tag,
+    input logic        pass_start,
+    input logic        front_end,
+    input logic        job_begin,
+    input logic        head_abort,
+    input logic        head_finish,
+    input logic [ 3:0] finish_code,
+    input logic        fail_q,
+    input logic [ 3:0] fail_code_q,
+    input logic        watchdog_expire
+);
+
+  localparam logic [3:0] CodeAborted = 4'd3;
+  localparam logic [3:0] CodeTimeout = 4'd6;
+  localparam logic [3:0] CodeWatchdog = 4'd7;
+  localparam logic [2:0] StateIter = 3'd2;
+
+  // announced jobs per sample slot that pfd_fft has not reported, and whether each got a stop
+  logic [1:0] unreported_q;
+  logic [1:0] stopped_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unreported_q <= 2'b00;
+      stopped_q    <= 2'b00;
+    end else begin
+      if (fft_rx_done) unreported_q[fft_rx_slot] <= 1'b0;
+      if (sch_rx_stop) stopped_q[sch_rx_stop_slot] <= 1'b1;
+      if (sch_bind_valid) begin
+        unreported_q[sch_bind_slot] <= 1'b1;
+        stopped_q[sch_bind_slot]    <= 1'b0;
+      end
+    end
+  end
+
+  stop_names_unreported_job :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_rx_stop |-> unreported_q[sch_rx_stop_slot])
+  else $error("%m: stop for slot %0d, which holds no announced unreported job", $sampled(sch_rx_stop_slot));
+
+  stop_once_per_job :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_rx_stop |-> !stopped_q[sch_rx_stop_slot])
+  else $error("%m: second stop for the job of slot %0d", $sampled(sch_rx_stop_slot));
+
+  stop_not_with_announcement :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_rx_stop && sch_bind_valid |-> sch_rx_stop_slot != sch_bind_slot)
+  else $error("%m: stop in the cycle of the job's announcement");
+
+  // the estimates framer finishes a stopped job without taking a beat
+  estimates_stop_finishes :
+  assert property (@(posedge clk) disable iff (!rst_n) est_stop |-> est_done && !est_take && !est_ready)
+  else $error("%m: estimates framer took a beat for a stopped job");
+
+  // a job stopped in reception retires ABORTED or TIMEOUT with every field zero
+  stopped_job_record :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_bound && head_fail_rx |=>
+      sch_retire_valid && (sch_retire_code == CodeAborted || sch_retire_code == CodeTimeout) &&
+      sch_retire_cycles == '0 && sch_retire_crc == '0 && sch_retire_iters == '0 && sch_retire_pivots == '0)
+  else $error("%m: record of a job stopped in reception is code %0d, cycles %0d", $sampled(sch_retire_code),
+              $sampled(sch_retire_cycles));
+
+  timeout_record_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_retire_valid && sch_retire_code == CodeTimeout |->
+      sch_retire_cycles == '0 && sch_retire_crc == '0 && sch_retire_iters == '0 && sch_retire_pivots == '0)
+  else $error("%m: TIMEOUT record with fields that are not zero");
+
+  input_watchdog_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) watch_expire |-> ctl_rx_timeout != '0)
+  else $error("%m: input watchdog expired while disabled");
+
+  // an aborted job that waits at the head retires without being processed
+  aborted_not_processed :
+  assert property (@(posedge clk) disable iff (!rst_n) job_begin && head_abort |->
+      head_finish && finish_code != 4'd0 && finish_code != 4'd1)
+  else $error("%m: aborted job began processing");
+
+  // an abort of the job in its iterations is recorded two cycles later
+  abort_reaches_processing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_abort_valid && proc_state == StateIter && (ctl_abort_all || ctl_abort_tag == head_tag) |->
+      ##2 fail_q)
+  else $error("%m: abort of the processed job not recorded");
+
+  processing_watchdog_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) watchdog_expire |-> ctl_proc_timeout != '0)
+  else $error("%m: processing watchdog expired while disabled");
+
+  watchdog_code :
+  assert property (@(posedge clk) disable iff (!rst_n) watchdog_expire && !fail_q |=> fail_q &&
+      (fail_code_q == CodeWatchdog || fail_code_q == CodeAborted || fail_code_q == 4'd8))
+  else $error("%m: watchdog expiry not recorded");
+
+  // after the failure record no packet, gather or later pass, and exactly one drop pulse
+  no_send_after_failure :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(fail_q) |-> (sch_rel_valid & sch_rel_send) == 2'b00)
+  else $error("%m: packet released after the job's failure");
+
+  no_gather_after_failure :
+  assert property (@(posedge clk) disable iff (!rst_n) fail_q |-> !sch_gather_start)
+  else $error("%m: gather handed out after the job's failure");
+
+  only_first_pass_after_failure :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_start && fail_q |-> front_end)
+  else $error("%m: a further pass started after the job's failure");
+
+  drop_follows_failure :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(fail_q) |=> sch_dec_drop)
+  else $error("%m: no drop pulse after the job's failure");
+
+  drop_once :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_dec_drop |-> $past(fail_q) && !$past(sch_dec_drop))
+  else $error("%m: drop pulse without a failure or twice");
+
+  abort_in_reception : cover property (@(posedge clk) disable iff (!rst_n) retire_bound && head_fail_rx);
+  abort_in_processing : cover property (@(posedge clk) disable iff (!rst_n) $rose(fail_q) && fail_code_q == CodeAborted);
+  stop_sent : cover property (@(posedge clk) disable iff (!rst_n) sch_rx_stop);
+
+endmodule
+
+bind pfd_sch pfd_sch_abort_checker u_abort_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ctl_abort_valid  (ctl_abort_valid),
+    .ctl_abort_all    (ctl_abort_all),
+    .ctl_abort_tag    (ctl_abort_tag),
+    .ctl_rx_timeout   (ctl_rx_timeout),
+    .ctl_proc_timeout (ctl_proc_timeout),
+    .sch_bind_valid   (sch_bind_valid),
+    .sch_bind_slot    (sch_bind_slot),
+    .fft_rx_done      (fft_rx_done),
+    .fft_rx_slot      (fft_rx_slot),
+    .sch_rx_stop      (sch_rx_stop),
+    .sch_rx_stop_slot (sch_rx_stop_slot),
+    .sch_dec_drop     (sch_dec_drop),
+    .sch_rel_valid    (sch_rel_valid),
+    .sch_rel_send     (sch_rel_send),
+    .sch_gather_start (sch_gather_start),
+    .sch_retire_valid (sch_retire_valid),
+    .sch_retire_code  (sch_retire_code),
+    .sch_retire_crc   (sch_retire_crc),
+    .sch_retire_iters (sch_retire_iters),
+    .sch_retire_pivots(sch_retire_pivots),
+    .sch_retire_cycles(sch_retire_cycles),
+    .retire_bound     (u_jobs.retire_bound),
+    .head_fail_rx     (u_jobs.head_fail_rx),
+    .watch_expire     (u_jobs.watch_expire),
+    .est_stop         (u_estfrm.stop),
+    .est_ready        (u_estfrm.in_ready),
+    .est_done         (u_estfrm.est_done),
+    .est_take         (u_estfrm.est_take),
+    .proc_state       (u_seq.proc_q),
+    .head_tag         (head_desc[7:0]),
+    .pass_start       (u_seq.pass_start),
+    .front_end        (u_seq.front_end),
+    .job_begin        (u_seq.job_begin),
+    .head_abort       (head_abort),
+    .head_finish      (head_finish),
+    .finish_code      (finish_code),
+    .fail_q           (u_seq.fail_q),
+    .fail_code_q      (u_seq.fail_code_q),
+    .watchdog_expire  (u_seq.watchdog_expire)
+);
