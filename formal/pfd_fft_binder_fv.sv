@@ -8,9 +8,12 @@ module pfd_fft_binder_fv (
     input logic [7:0] bind_prefix,
     input logic release_valid,
     input logic release_slot,
+    input logic stop_valid,
+    input logic stop_slot,
     input logic [3:0] done,
     input logic [7:0] done_code,
-    input logic [63:0] done_peak
+    input logic [63:0] done_peak,
+    input logic [3:0] capture_beat
 );
 
   `include "pfd_defs.vh"
@@ -39,10 +42,12 @@ module pfd_fft_binder_fv (
   logic [          Ports*8-1:0] job_prefix;
   logic [            Ports-1:0] job_slot;
   logic [            Ports-1:0] job_slot_free;
+  logic [            Ports-1:0] job_stop;
   logic                         rx_done;
   logic                         rx_slot;
   logic [                  3:0] rx_code;
   logic [                  3:0] rx_shift;
+  logic                         rx_beat;
 
   pfd_fft_binder u_dut (
       .clk          (clk),
@@ -54,18 +59,23 @@ module pfd_fft_binder_fv (
       .bind_prefix  (bind_prefix),
       .release_valid(release_valid),
       .release_slot (release_slot),
+      .stop_valid   (stop_valid),
+      .stop_slot    (stop_slot),
       .done         (done),
       .done_code    (done_code),
       .done_peak    (done_peak),
+      .capture_beat (capture_beat),
       .job_valid    (job_valid),
       .job_block    (job_block),
       .job_prefix   (job_prefix),
       .job_slot     (job_slot),
       .job_slot_free(job_slot_free),
+      .job_stop     (job_stop),
       .rx_done      (rx_done),
       .rx_slot      (rx_slot),
       .rx_code      (rx_code),
-      .rx_shift     (rx_shift)
+      .rx_shift     (rx_shift),
+      .rx_beat      (rx_beat)
   );
 
   // reference list of live jobs, from announcement to slot release, oldest first
@@ -140,14 +150,41 @@ module pfd_fft_binder_fv (
     end
   end
 
+  // a stop names the unreported job on its slot, the one announced in the same cycle included
+  logic                     stop_here;
+  logic [PositionWidth-1:0] stop_position;
+  logic                     stop_new;
+  logic [              2:0] stop_matches;
+
+  always @* begin
+    stop_here = 1'b0;
+    stop_position = '0;
+    for (int position = 0; position < Live; position++) begin
+      if (stop_valid && 3'(position) < live_count && !reported[position] &&
+          slot[position] == stop_slot) begin
+        stop_here = 1'b1;
+        stop_position = PositionWidth'(position);
+      end
+    end
+    stop_new = stop_valid && bind_valid && bind_slot == stop_slot;
+    stop_matches = 3'(stop_new);
+    for (int position = 0; position < Live; position++) begin
+      stop_matches = stop_matches + 3'(3'(position) < live_count && !reported[position] &&
+          slot[position] == stop_slot);
+    end
+  end
+
   // pfd_sch keeps at most two announced jobs unreported and four with slots, and it releases a slot
-  // only after a report on it. A framer finishes only the job it serves.
+  // only after a report on it. Its unreported jobs alternate between the slots, so a stop names
+  // one job at most. A framer finishes and captures only for the job it serves.
   always @* begin
     if (rst_n) begin
       assume (!bind_valid || (live_count - reported_count <= 3'd1 &&
           (live_count < 3'(Live) || release_here)));
       assume (!release_valid || release_here);
+      assume (!stop_valid || stop_matches <= 3'd1);
       assume ((done & ~job_valid) == '0);
+      assume ((capture_beat & ~job_valid) == '0);
     end
   end
 
@@ -177,6 +214,9 @@ module pfd_fft_binder_fv (
         missing_next[served[port]][port]   = done_code[2*port+:2] == CodeMissing;
       end
     end
+    if (stop_here) begin
+      finished_next[stop_position] = {Ports{1'b1}};
+    end
     if (rx_done) begin
       reported_next[report_position] = 1'b1;
     end
@@ -199,7 +239,7 @@ module pfd_fft_binder_fv (
       slot_next[PositionWidth'(count_next)]      = bind_slot;
       block_next[PositionWidth'(count_next)]     = bind_block;
       prefix_next[PositionWidth'(count_next)]    = bind_prefix;
-      finished_next[PositionWidth'(count_next)]  = ~bind_mask;
+      finished_next[PositionWidth'(count_next)]  = stop_new ? {Ports{1'b1}} : ~bind_mask;
       malformed_next[PositionWidth'(count_next)] = '0;
       missing_next[PositionWidth'(count_next)]   = '0;
       count_next                                 = count_next + 1'b1;
@@ -248,6 +288,66 @@ module pfd_fft_binder_fv (
     end
   end
 
+  // a stop reaches the ports that serve the job in its cycle, and none serves the job afterwards
+  for (genvar port = 0; port < Ports; port++) begin : g_stop
+    always @* begin
+      if (rst_n) begin
+        stop_to_server :
+        assert (job_stop[port] == (stop_here && serve_any[port] && served[port] == stop_position));
+      end
+    end
+  end
+
+  // beats for the oldest unreported job, three cycles late: the positions of the first two
+  // unreported jobs when the beat was taken, and the reports since
+  logic       beat_first;
+  logic       beat_second;
+  logic [1:0] beat_first_delay;
+  logic [1:0] beat_second_delay;
+  logic [1:0] beat_reports_1;
+  logic       beat_first_3;
+  logic       beat_second_3;
+  logic [1:0] beat_reports_3;
+  logic       beat_expected;
+
+  always @* begin
+    beat_first  = 1'b0;
+    beat_second = 1'b0;
+    for (int port = 0; port < Ports; port++) begin
+      if (capture_beat[port] && serve_any[port]) begin
+        beat_first  = beat_first || 3'(served[port]) == reported_count;
+        beat_second = beat_second || 3'(served[port]) == reported_count + 3'd1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_first_delay  <= '0;
+      beat_second_delay <= '0;
+      beat_reports_1    <= '0;
+      beat_first_3      <= 1'b0;
+      beat_second_3     <= 1'b0;
+      beat_reports_3    <= '0;
+    end else begin
+      beat_first_delay  <= {beat_first_delay[0], beat_first};
+      beat_second_delay <= {beat_second_delay[0], beat_second};
+      beat_reports_1    <= {beat_reports_1[0], rx_done};
+      beat_first_3      <= beat_first_delay[1];
+      beat_second_3     <= beat_second_delay[1];
+      beat_reports_3    <= 2'(beat_reports_1[1]) + 2'(beat_reports_1[0]) + 2'(rx_done);
+    end
+  end
+
+  assign beat_expected = (beat_first_3 && beat_reports_3 == 2'd0) ||
+      (beat_second_3 && beat_reports_3 == 2'd1);
+
+  always @* begin
+    if (rst_n) begin
+      beat_of_oldest : assert (rx_beat == beat_expected);
+    end
+  end
+
   // every announced job is reported once, in order, within the report latency of its last port
   always @* begin
     if (rst_n) begin
@@ -265,6 +365,10 @@ module pfd_fft_binder_fv (
       cover (rx_done && rx_code == 4'(PFD_ST_MISSING));
       cover (job_valid[0] && !job_slot_free[0] && reported[0]);
       cover (release_valid && bind_valid);
+      cover (stop_here && stop_position == report_position && job_stop != '0);
+      cover (stop_here && stop_position != report_position && job_stop == '0);
+      cover (stop_new && !stop_here);
+      cover (rx_beat && beat_second_3);
     end
   end
 

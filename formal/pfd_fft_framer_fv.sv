@@ -10,7 +10,8 @@ module pfd_fft_framer_fv (
     input logic [15:0] job_block,
     input logic [7:0] job_prefix,
     input logic job_slot,
-    input logic job_slot_free
+    input logic job_slot_free,
+    input logic job_stop
 );
 
   `include "pfd_defs.vh"
@@ -35,10 +36,13 @@ module pfd_fft_framer_fv (
     end
   end
 
-  // descriptors that reach a framer have passed validation
+  // descriptors that reach a framer have passed validation, and a stop names the job it serves
   always @* begin
     if (job_valid) begin
       assume (job_prefix >= PFD_PREFIX_MIN && job_prefix <= PFD_PREFIX_MAX);
+    end
+    if (job_stop) begin
+      assume (job_valid);
     end
   end
 
@@ -46,6 +50,7 @@ module pfd_fft_framer_fv (
   logic                     s_tready;
   logic                     done;
   logic [              1:0] done_code;
+  logic                     capture_beat;
   logic [ PFD_SAMPLE_W-1:0] done_peak;
   logic                     write_valid;
   logic                     write_slot;
@@ -67,9 +72,11 @@ module pfd_fft_framer_fv (
       .job_prefix   (job_prefix),
       .job_slot     (job_slot),
       .job_slot_free(job_slot_free),
+      .job_stop     (job_stop),
       .done         (done),
       .done_code    (done_code),
       .done_peak    (done_peak),
+      .capture_beat (capture_beat),
       .write_valid  (write_valid),
       .write_slot   (write_slot),
       .write_half   (write_half),
@@ -113,6 +120,7 @@ module pfd_fft_framer_fv (
   logic [SampleWidth-1:0] even;
 
   logic                   bind_expected;
+  logic                   capture_expected;
   logic [ CountWidth-1:0] block_last;
   logic [ CountWidth-1:0] index;
   logic                   sample_expected;
@@ -122,7 +130,9 @@ module pfd_fft_framer_fv (
   logic                   done_expected;
   logic [            1:0] code_expected;
 
-  assign bind_expected = take && start_ok && !in_block && enable && job_valid && number_match;
+  assign bind_expected = take && start_ok && !in_block && enable && job_valid && number_match &&
+      !job_stop;
+  assign capture_expected = bind_expected || (take && in_block);
   assign block_last = CountWidth'(prefix) + CountWidth'(PFD_N - 1);
   assign index = count - CountWidth'(prefix);
   assign sample_expected = take && in_block && count >= CountWidth'(prefix);
@@ -150,6 +160,8 @@ module pfd_fft_framer_fv (
       prefix   <= '0;
       slot     <= 1'b0;
       words    <= '0;
+    end else if (job_stop) begin
+      in_block <= 1'b0;
     end else if (bind_expected) begin
       in_block <= 1'b1;
       count    <= CountWidth'(1);
@@ -208,6 +220,32 @@ module pfd_fft_framer_fv (
     end
   end
 
+  // beats of the captured block, counted by the input watchdog
+  always @* begin
+    if (rst_n) begin
+      capture_as_specified : assert (capture_beat == capture_expected);
+    end
+  end
+
+  // after a stop nothing is written until a valid start beat binds the next block
+  logic stop_quiet;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_quiet <= 1'b0;
+    end else if (job_stop) begin
+      stop_quiet <= 1'b1;
+    end else if (bind_expected) begin
+      stop_quiet <= 1'b0;
+    end
+  end
+
+  always @* begin
+    if (rst_n) begin
+      nothing_after_stop : assert (!(stop_quiet && (write_valid || u_dut.capturing)));
+    end
+  end
+
   // induction strengthening, the framer registers follow the reference
   always @* begin
     if (rst_n && in_block) begin
@@ -222,12 +260,19 @@ module pfd_fft_framer_fv (
 
   // reachability
   logic resynced;
+  logic stop_resynced;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      resynced <= 1'b0;
-    end else if (done && done_code == CodeMalformed) begin
-      resynced <= 1'b1;
+      resynced      <= 1'b0;
+      stop_resynced <= 1'b0;
+    end else begin
+      if (done && done_code == CodeMalformed) begin
+        resynced <= 1'b1;
+      end
+      if (job_stop && in_block) begin
+        stop_resynced <= 1'b1;
+      end
     end
   end
 
@@ -237,6 +282,8 @@ module pfd_fft_framer_fv (
       cover (done && done_code == CodeMalformed && s_tlast);
       cover (done && done_code == CodeMalformed && start_ok);
       cover (done && done_code == CodeMissing);
+      cover (stop_resynced && write_valid);
+      cover (job_stop && in_block && write_valid);
     end
   end
 

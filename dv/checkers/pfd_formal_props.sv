@@ -15,8 +15,10 @@ module pfd_fft_framer_props (
     input logic [ 7:0] job_prefix,
     input logic        job_slot,
     input logic        job_slot_free,
+    input logic        job_stop,
     input logic        done,
     input logic [ 1:0] done_code,
+    input logic        capture_beat,
     input logic        write_valid,
     input logic        write_slot,
     input logic        write_half,
@@ -67,6 +69,7 @@ module pfd_fft_framer_props (
   logic [          31:0] even;
 
   logic                  bind_expected;
+  logic                  capture_expected;
   logic [CountWidth-1:0] block_last;
   logic [CountWidth-1:0] index;
   logic                  sample_expected;
@@ -76,7 +79,9 @@ module pfd_fft_framer_props (
   logic                  done_expected;
   logic [           1:0] code_expected;
 
-  assign bind_expected = take && start_ok && !in_block && enable && job_valid && number_match;
+  assign bind_expected = take && start_ok && !in_block && enable && job_valid && number_match &&
+      !job_stop;
+  assign capture_expected = bind_expected || (take && in_block);
   assign block_last = CountWidth'(prefix) + CountWidth'(BlockSamples - 1);
   assign index = count - CountWidth'(prefix);
   assign sample_expected = take && in_block && count >= CountWidth'(prefix);
@@ -104,6 +109,8 @@ module pfd_fft_framer_props (
       prefix   <= '0;
       slot     <= 1'b0;
       words    <= '0;
+    end else if (job_stop) begin
+      in_block <= 1'b0;
     end else if (bind_expected) begin
       in_block <= 1'b1;
       count    <= CountWidth'(1);
@@ -126,11 +133,28 @@ module pfd_fft_framer_props (
     end
   end
 
+  // set by a stop until a valid start beat binds the next block
+  logic stop_quiet;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_quiet <= 1'b0;
+    end else if (job_stop) begin
+      stop_quiet <= 1'b1;
+    end else if (bind_expected) begin
+      stop_quiet <= 1'b0;
+    end
+  end
+
   // environment
   framer_prefix_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
       job_valid |-> job_prefix >= 8'(PrefixMin) && job_prefix <= 8'(PrefixMax))
   else $error("%m: job prefix %0d outside the valid range", $sampled(job_prefix));
+
+  framer_stop_served :
+  assert property (@(posedge clk) disable iff (!rst_n) job_stop |-> job_valid)
+  else $error("%m: stop without a job");
 
   // resynchronization
   framer_in_step :
@@ -148,6 +172,18 @@ module pfd_fft_framer_props (
   ready_as_specified :
   assert property (@(posedge clk) disable iff (!rst_n) s_tvalid |-> s_tready == ready_expected)
   else $error("%m: tready %0d, expected %0d", $sampled(s_tready), $sampled(ready_expected));
+
+  // reception stop
+  nothing_after_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) stop_quiet |-> !write_valid && !capturing)
+  else $error("%m: capture or sample write after a stop, before the next start beat");
+
+  capture_as_specified :
+  assert property (@(posedge clk) disable iff (!rst_n) capture_beat == capture_expected)
+  else
+    $error(
+        "%m: capture_beat %0d, expected %0d", $sampled(capture_beat), $sampled(capture_expected)
+    );
 
   // block length
   done_as_specified :
@@ -197,6 +233,9 @@ module pfd_fft_framer_props (
   malformed_seen :
   cover property (@(posedge clk) disable iff (!rst_n) done && done_code == CodeMalformed);
 
+  stop_in_capture_seen :
+  cover property (@(posedge clk) disable iff (!rst_n) job_stop && in_block);
+
 endmodule
 
 bind pfd_fft_framer pfd_fft_framer_props u_framer_props (
@@ -213,8 +252,10 @@ bind pfd_fft_framer pfd_fft_framer_props u_framer_props (
     .job_prefix   (job_prefix),
     .job_slot     (job_slot),
     .job_slot_free(job_slot_free),
+    .job_stop     (job_stop),
     .done         (done),
     .done_code    (done_code),
+    .capture_beat (capture_beat),
     .write_valid  (write_valid),
     .write_slot   (write_slot),
     .write_half   (write_half),
@@ -233,16 +274,21 @@ module pfd_fft_binder_props (
     input logic [ 7:0] bind_prefix,
     input logic        release_valid,
     input logic        release_slot,
+    input logic        stop_valid,
+    input logic        stop_slot,
     input logic [ 3:0] done,
     input logic [ 7:0] done_code,
+    input logic [ 3:0] capture_beat,
     input logic [ 3:0] job_valid,
     input logic [63:0] job_block,
     input logic [31:0] job_prefix,
     input logic [ 3:0] job_slot,
     input logic [ 3:0] job_slot_free,
+    input logic [ 3:0] job_stop,
     input logic        rx_done,
     input logic        rx_slot,
-    input logic [ 3:0] rx_code
+    input logic [ 3:0] rx_code,
+    input logic        rx_beat
 );
 
   localparam int Ports = 4;
@@ -274,6 +320,10 @@ module pfd_fft_binder_props (
   logic [        Ports-1:0] serve_any;
   logic [PositionWidth-1:0] served           [Ports];
   logic [        Ports-1:0] free_expected;
+  logic                     stop_here;
+  logic [PositionWidth-1:0] stop_position;
+  logic                     stop_new;
+  logic [              2:0] stop_matches;
 
   always_comb begin
     reported_count = '0;
@@ -310,9 +360,22 @@ module pfd_fft_binder_props (
         end
       end
     end
+
+    // a stop names the unreported job on its slot, the one announced with it included
+    stop_here = 1'b0;
+    stop_position = '0;
+    stop_new = stop_valid && bind_valid && bind_slot == stop_slot;
+    stop_matches = 3'(stop_new);
+    for (int position = 0; position < Live; position++) begin
+      if (3'(position) < live_count && !reported[position] && slot[position] == stop_slot) begin
+        stop_here = stop_valid;
+        stop_position = PositionWidth'(position);
+        stop_matches = stop_matches + 3'd1;
+      end
+    end
   end
 
-  // results, report, release with the younger jobs moving up, then the announcement
+  // results, stop, report, release with the younger jobs moving up, then the announcement
   logic [      2:0] count_next;
   logic [ Live-1:0] reported_next;
   logic [ Live-1:0] slot_next;
@@ -338,6 +401,9 @@ module pfd_fft_binder_props (
         missing_next[served[port]][port]   = done_code[2*port+:2] == CodeMissing;
       end
     end
+    if (stop_here) begin
+      finished_next[stop_position] = {Ports{1'b1}};
+    end
     if (rx_done) begin
       reported_next[report_position] = 1'b1;
     end
@@ -360,10 +426,52 @@ module pfd_fft_binder_props (
       slot_next[PositionWidth'(count_next)]      = bind_slot;
       block_next[PositionWidth'(count_next)]     = bind_block;
       prefix_next[PositionWidth'(count_next)]    = bind_prefix;
-      finished_next[PositionWidth'(count_next)]  = ~bind_mask;
+      finished_next[PositionWidth'(count_next)]  = stop_new ? {Ports{1'b1}} : ~bind_mask;
       malformed_next[PositionWidth'(count_next)] = '0;
       missing_next[PositionWidth'(count_next)]   = '0;
       count_next                                 = count_next + 1'b1;
+    end
+  end
+
+  // beats for the first two unreported jobs, and the reports in the three cycles that follow
+  logic       beat_first;
+  logic       beat_second;
+  logic [1:0] beat_first_delay;
+  logic [1:0] beat_second_delay;
+  logic [1:0] beat_reports_1;
+  logic       beat_first_3;
+  logic       beat_second_3;
+  logic [1:0] beat_reports_3;
+  logic       beat_expected;
+
+  always_comb begin
+    beat_first  = 1'b0;
+    beat_second = 1'b0;
+    for (int port = 0; port < Ports; port++) begin
+      if (capture_beat[port] && serve_any[port]) begin
+        beat_first  = beat_first || 3'(served[port]) == reported_count;
+        beat_second = beat_second || 3'(served[port]) == reported_count + 3'd1;
+      end
+    end
+    beat_expected = (beat_first_3 && beat_reports_3 == 2'd0) ||
+        (beat_second_3 && beat_reports_3 == 2'd1);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_first_delay  <= '0;
+      beat_second_delay <= '0;
+      beat_reports_1    <= '0;
+      beat_first_3      <= 1'b0;
+      beat_second_3     <= 1'b0;
+      beat_reports_3    <= '0;
+    end else begin
+      beat_first_delay  <= {beat_first_delay[0], beat_first};
+      beat_second_delay <= {beat_second_delay[0], beat_second};
+      beat_reports_1    <= {beat_reports_1[0], rx_done};
+      beat_first_3      <= beat_first_delay[1];
+      beat_second_3     <= beat_second_delay[1];
+      beat_reports_3    <= 2'(beat_reports_1[1]) + 2'(beat_reports_1[0]) + 2'(rx_done);
     end
   end
 
@@ -415,6 +523,29 @@ module pfd_fft_binder_props (
   binder_done_served :
   assert property (@(posedge clk) disable iff (!rst_n) (done & ~job_valid) == '0)
   else $error("%m: framer finished a job it does not serve");
+
+  binder_capture_served :
+  assert property (@(posedge clk) disable iff (!rst_n) (capture_beat & ~job_valid) == '0)
+  else $error("%m: framer captured a beat without a job");
+
+  binder_stop_names_one :
+  assert property (@(posedge clk) disable iff (!rst_n) stop_valid |-> stop_matches <= 3'd1)
+  else $error("%m: stop of slot %0d names two unreported jobs", $sampled(stop_slot));
+
+  // reception stop, and the beats of the oldest unreported job three cycles late
+  stop_to_server :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_stop == ({Ports{stop_here}} & serve_any & {
+    served[3] == stop_position,
+    served[2] == stop_position,
+    served[1] == stop_position,
+    served[0] == stop_position
+  }))
+  else $error("%m: stop reached ports %b", $sampled(job_stop));
+
+  beat_of_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_beat == beat_expected)
+  else $error("%m: rx_beat %0d, expected %0d", $sampled(rx_beat), $sampled(beat_expected));
 
   // each port serves the oldest job it has not finished, and gets its slot only when no older live
   // job holds it
@@ -495,6 +626,9 @@ module pfd_fft_binder_props (
   slot_wait_seen :
   cover property (@(posedge clk) disable iff (!rst_n) job_valid[0] && !job_slot_free[0]);
 
+  stop_seen :
+  cover property (@(posedge clk) disable iff (!rst_n) stop_here && job_stop != '0);
+
 endmodule
 
 bind pfd_fft_binder pfd_fft_binder_props u_binder_props (
@@ -507,16 +641,21 @@ bind pfd_fft_binder pfd_fft_binder_props u_binder_props (
     .bind_prefix  (bind_prefix),
     .release_valid(release_valid),
     .release_slot (release_slot),
+    .stop_valid   (stop_valid),
+    .stop_slot    (stop_slot),
     .done         (done),
     .done_code    (done_code),
+    .capture_beat (capture_beat),
     .job_valid    (job_valid),
     .job_block    (job_block),
     .job_prefix   (job_prefix),
     .job_slot     (job_slot),
     .job_slot_free(job_slot_free),
+    .job_stop     (job_stop),
     .rx_done      (rx_done),
     .rx_slot      (rx_slot),
-    .rx_code      (rx_code)
+    .rx_code      (rx_code),
+    .rx_beat      (rx_beat)
 );
 
 module pfd_ctl_queue_props (

@@ -3,6 +3,7 @@ module pfd_fft_binder_checker (
     input logic       rst_n,
     input logic       bind_valid,
     input logic       release_valid,
+    input logic       stop_valid,
     input logic       release_slot,
     input logic [1:0] entry_valid,
     input logic [1:0] entry_slot,
@@ -15,9 +16,9 @@ module pfd_fft_binder_checker (
 
   known_inputs :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {bind_valid, release_valid, done}
+      {bind_valid, release_valid, stop_valid, done}
   ))
-  else $error("%m: unknown bind, release or done");
+  else $error("%m: unknown bind, release, stop or done");
 
   list_not_full :
   assert property (@(posedge clk) disable iff (!rst_n) bind_valid |-> !(&entry_valid) || head_complete)
@@ -47,6 +48,7 @@ bind pfd_fft_binder pfd_fft_binder_checker u_binder_checker (
     .rst_n         (rst_n),
     .bind_valid    (bind_valid),
     .release_valid (release_valid),
+    .stop_valid    (stop_valid),
     .release_slot  (release_slot),
     .entry_valid   (entry_valid),
     .entry_slot    (entry_slot),

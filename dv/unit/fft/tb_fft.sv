@@ -66,6 +66,8 @@ module tb_fft;
   wire         fft_rx_slot;
   wire  [ 3:0] fft_rx_code;
   wire  [ 3:0] fft_rx_shift;
+  logic        sch_rx_stop;
+  logic        sch_rx_stop_slot;
   logic        sch_fwd_start;
   logic        sch_fwd_src;
   logic        sch_fwd_slot;
@@ -124,8 +126,8 @@ module tb_fft;
       .fft_rx_slot          (fft_rx_slot),
       .fft_rx_code          (fft_rx_code),
       .fft_rx_shift         (fft_rx_shift),
-      .sch_rx_stop          (1'b0),
-      .sch_rx_stop_slot     (1'b0),
+      .sch_rx_stop          (sch_rx_stop),
+      .sch_rx_stop_slot     (sch_rx_stop_slot),
       .sch_fwd_start        (sch_fwd_start),
       .sch_fwd_src          (sch_fwd_src),
       .sch_fwd_slot         (sch_fwd_slot),
@@ -192,8 +194,8 @@ module tb_fft;
         $readmemh({vector_dir, "/", name, "/out.hex"}, expected);
         $readmemh({vector_dir, "/", name, "/shift.hex"}, value);
         fwd_name[fwd_count] = name;
-        fwd_in[fwd_count] = beats64;
-        fwd_out[fwd_count] = expected;
+        fwd_in[fwd_count]   = beats64;
+        fwd_out[fwd_count]  = expected;
         $readmemh({vector_dir, "/", name, "/out_soft.hex"}, expected);
         fwd_out_soft[fwd_count] = expected;
         fwd_shift[fwd_count] = int'(value[0]);
@@ -315,6 +317,8 @@ module tb_fft;
     int          case_index[Ports];
     int          kind[Ports];
     logic [3:0]  code;
+    int          serial;
+    bit          stop;
   } job_t;
 
   typedef struct {
@@ -341,11 +345,32 @@ module tb_fft;
   int     gather_gap = 0;
   int     inv_gap = 0;
 
+  // reception stops: jobs to stop in announcement order, each at its cycle or later
+  typedef struct {
+    longint due;
+    int     serial;
+    int     slot;
+  } stop_t;
+
+  stop_t  stop_queue            [$];
+  longint stop_cycle            [int];
+  longint last_report_cycle = 0;
+  int     stop_delay_max = 0;
+  int     jobs_stopped = 0;
+  int     jobs_released = 0;
+  int     stray_stops = 0;
+  bit     stray_stop_on = 1'b0;
+  bit     binding = 1'b0;
+
   task automatic tick();
     @(posedge clk);
   endtask
 
   task automatic bind_job(input job_t job);
+    // no stray stop may meet the announcement
+    binding = 1'b1;
+    tick();
+    job.serial = jobs_bound;
     sch_bind_valid  <= 1'b1;
     sch_bind_slot   <= job.slot[0];
     sch_bind_block  <= job.number;
@@ -360,9 +385,14 @@ module tb_fft;
     if (!abort) begin
       expected_jobs.push_back(job);
       jobs_bound++;
+      if (job.stop) begin
+        stop_queue.push_back('{due: longint'(cycle) + longint'($urandom_range(stop_delay_max)),
+                             serial: job.serial, slot: job.slot});
+      end
     end
     // one quiet cycle, so that no signal gets two assignments in one time step
     tick();
+    binding = 1'b0;
   endtask
 
   // a job of one shift group, with at most one faulty port whose next job is clean
@@ -383,6 +413,8 @@ module tb_fft;
     job.slot   = index % 2;
     job.shift  = fwd_shift[anchor];
     job.code   = CodeOk;
+    job.serial = 0;
+    job.stop   = 1'b0;
     for (int port = 0; port < Ports; port++) begin
       job.case_index[port] = group[$urandom_range(group.size()-1)];
       job.kind[port] = KindGood;
@@ -439,10 +471,62 @@ module tb_fft;
     end
   endtask
 
+  // clean jobs, about half of them stopped at a random point of their reception
+  task automatic run_stopped_jobs(input int count, input logic [15:0] first_number);
+    logic [15:0] number = first_number;
+    job_t job;
+    for (int index = 0; index < count; index++) begin
+      job = make_job(index, number, 4'd0, KindGood, 0);
+      job.stop = ($urandom_range(1) == 1);
+      // stopped jobs go fast, so the four slot holders of pfd_sch become the limit
+      while ((jobs_bound - jobs_reported >= 2 || jobs_bound - jobs_released >= 4) && !abort) tick();
+      if (abort) return;
+      bind_job(job);
+      if (abort) return;
+      queue_job_blocks(job);
+      number = number + 16'($urandom_range(1, 3));
+    end
+  endtask
+
+  // stops as pfd_sch issues them, and stray stops on a slot that no unreported job holds
+  always @(posedge clk) begin
+    bit slot_held[2];
+    int slot;
+    if (!rst_n || abort) begin
+      sch_rx_stop      <= 1'b0;
+      sch_rx_stop_slot <= 1'bx;
+      stop_queue.delete();
+    end else if (stop_queue.size() > 0 && longint'(cycle) >= stop_queue[0].due) begin
+      // a job already reported gets no stop
+      if (stop_queue[0].serial >= jobs_reported) begin
+        sch_rx_stop      <= 1'b1;
+        sch_rx_stop_slot <= stop_queue[0].slot[0];
+        stop_cycle[stop_queue[0].serial] = longint'(cycle) + 1;
+        jobs_stopped++;
+      end else begin
+        sch_rx_stop      <= 1'b0;
+        sch_rx_stop_slot <= 1'bx;
+      end
+      void'(stop_queue.pop_front());
+    end else if (stray_stop_on && !binding && $urandom_range(99) < 2) begin
+      slot_held = '{1'b0, 1'b0};
+      foreach (expected_jobs[index]) slot_held[expected_jobs[index].slot] = 1'b1;
+      slot = $urandom_range(1);
+      if (slot_held[slot]) slot = 1 - slot;
+      sch_rx_stop      <= !slot_held[slot];
+      sch_rx_stop_slot <= slot[0];
+      if (!slot_held[slot]) stray_stops++;
+    end else begin
+      sch_rx_stop      <= 1'b0;
+      sch_rx_stop_slot <= 1'bx;
+    end
+  end
+
   // receive results and the transforms that follow them
   always @(posedge clk) begin
     job_t   job;
     start_t request;
+    bit     stopped;
     if (rst_n && !abort && fft_rx_done) begin
       check(expected_jobs.size() > 0, "fft_rx_done without a waiting job");
       if (expected_jobs.size() > 0) begin
@@ -454,9 +538,27 @@ module tb_fft;
         end
         check(fft_rx_slot == job.slot[0], $sformatf(
               "block %h: slot %0d, expected %0d", job.number, fft_rx_slot, job.slot));
-        check(fft_rx_code == job.code, $sformatf(
-              "block %h: code %0d, expected %0d", job.number, fft_rx_code, job.code));
-        if (job.code == CodeOk) begin
+        // a stopped job is reported within 8 cycles of its stop or of the report before it, with
+        // any code, and its slot is released without a transform
+        stopped = job.stop && stop_cycle.exists(job.serial) &&
+            stop_cycle[job.serial] < longint'(cycle);
+        if (stopped) begin
+          check(
+              longint'(cycle) - stop_cycle[job.serial] <= 8 ||
+                longint'(cycle) - last_report_cycle <= 8,
+              $sformatf(
+              "block %h: reported %0d cycles after its stop",
+              job.number,
+              longint'(cycle) - stop_cycle[job.serial]
+              ));
+        end else begin
+          check(fft_rx_code == job.code, $sformatf(
+                "block %h: code %0d, expected %0d", job.number, fft_rx_code, job.code));
+        end
+        last_report_cycle = longint'(cycle);
+        if (stopped) begin
+          release_queue.push_back(job.slot);
+        end else if (job.code == CodeOk) begin
           check(fft_rx_shift == job.shift[3:0], $sformatf(
                 "block %h: shift %0d, expected %0d", job.number, fft_rx_shift, job.shift));
           for (int port = 0; port < Ports; port++) begin
@@ -560,6 +662,7 @@ module tb_fft;
       if (abort) continue;
       sch_slot_release      <= 1'b1;
       sch_slot_release_slot <= slot[0];
+      jobs_released++;
       tick();
       sch_slot_release      <= 1'b0;
       sch_slot_release_slot <= 1'bx;
@@ -755,8 +858,11 @@ module tb_fft;
     inv_requests.delete();
     sh_pending.delete();
     for (int port = 0; port < Ports; port++) port_queue[port].delete();
+    stop_queue.delete();
+    stop_cycle.delete();
     jobs_bound = 0;
     jobs_reported = 0;
+    jobs_released = 0;
     fwd_beat = 0;
     inv_beat = 0;
   endtask
@@ -820,6 +926,17 @@ module tb_fft;
     check(fwd_done > fwd_before, "no transform from the sample slots");
     check(inv_done == 3 * inv_count, $sformatf("%0d inverse transforms done", inv_done));
 
+    // reception stops at any point of a job's blocks, and stray stops that name no job
+    fwd_before = fwd_done;
+    stop_delay_max = 2500;
+    stray_stop_on = 1'b1;
+    run_stopped_jobs(16, 16'h0480);
+    wait_idle(200000);
+    stray_stop_on = 1'b0;
+    check(jobs_stopped >= 4 && stray_stops > 0, $sformatf(
+          "%0d jobs and %0d stray stops", jobs_stopped, stray_stops));
+    check(fwd_done > fwd_before, "no transform between the stopped jobs");
+
     // reset in mid-traffic, then clean jobs from the first cycle after it
     inv_gap = 10;
     queue_inverse(1);
@@ -836,8 +953,8 @@ module tb_fft;
     check(fwd_done > fwd_before, "no transform after the reset");
     check(inv_done == inv_count, "inverse transforms after the reset");
 
-    $display("%0d checks, %0d errors, %0d forward and %0d inverse transforms", checks, errors,
-             fwd_done, inv_done);
+    $display("%0d checks, %0d errors, %0d forward and %0d inverse transforms, %0d stops", checks,
+             errors, fwd_done, inv_done, jobs_stopped);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
