@@ -124,9 +124,10 @@ header bits field      meaning
 A packet is never interleaved with another. Packets of one job leave in the order their users are
 released, and when two are ready in the same cycle the lower user index goes first. All packets of
 a job leave before its status record. A job that fails before it is processed sends no packet. A
-job that fails while it is processed (ABORTED, WATCHDOG or PARITY) starts no packet after its
-failure. A packet whose header word is already valid on ``m_axis_bits`` is completed, and the
-packets of users released earlier may have left.
+job that fails while it is processed (ABORTED, WATCHDOG or PARITY) starts no packet later than 8
+cycles after its failure, which is the cycle in which the ABORT write is answered, the parity
+error occurs or the watchdog expires. A packet whose header word is valid on ``m_axis_bits`` by
+then is completed, and the packets of users released earlier may have left.
 
 Status records
 --------------
@@ -281,15 +282,15 @@ its first iteration runs that one. The job retires once the users of its iterati
 decoded and no packet of it is pending or in flight. No packet of the job starts after the abort,
 as stated under Bit packets. With 8 users on 4 antennas the job retires no more than 12,000 cycles
 after the ABORT write is answered, plus the time that ``m_axis_bits`` takes to accept the packet in
-flight.
+flight and any wait for a permutation bank build or rebuild.
 
 The input watchdog runs while TIMEOUT is not zero. Its counter serves the oldest bound job whose
-reception has not ended. It restarts when a job becomes that job and in every cycle in which a port
-takes a beat of a block that it captures for the job. When the counter reaches TIMEOUT, the job's
-reception stops as for an abort and the job retires TIMEOUT. A job may become the oldest right
-after the blocks of the job ahead of it have ended, and its start beats may wait for a slot held
-by the job being processed, so TIMEOUT must exceed the block period plus the processing time of
-one job.
+reception has not ended. It restarts when a job becomes that job, in every cycle in which a port
+takes a beat of a block that it captures for the job, and in every cycle in which a port holds the
+valid start beat of the job's block while it waits for a free slot. The counter may see a beat up
+to 4 cycles after the port takes it. When the counter reaches TIMEOUT, the job's reception stops
+as for an abort and the job retires TIMEOUT. A job may become the oldest right after the blocks of
+the job ahead of it have ended, so TIMEOUT must exceed the block period.
 
 The processing watchdog runs while WATCHDOG is not zero and a job is processed. Its counter
 restarts when the job's processing begins and in every cycle in which the job makes progress:
@@ -299,6 +300,11 @@ fails with WATCHDOG and stops as an aborted job does. A job stalled by ``m_axis_
 retires once its packet in flight has been taken. In normal operation progress pauses for up to
 the rebuild of a permutation bank (4,356 cycles) and about 1,200 cycles at the end of a user's
 decode, so WATCHDOG should not be set below 8,192.
+
+Each watchdog expires in the cycle in which its counter, counting from zero at its restart, equals
+its limit. A write to TIMEOUT or WATCHDOG restarts that counter, and while a limit is zero its
+counter stays at zero. The processing watchdog stops a job only through the job's own pipeline: a
+job whose decoder never reports a block does not retire, and only reset recovers the block then.
 
 A job's status is its first failure. An abort or a timeout of a job that is still receiving
 decides its status at once, whatever its ports have seen. Otherwise its reception ends MALFORMED
@@ -357,8 +363,10 @@ abort of a job that has retired              no effect
 abort of an INVALID job                      no effect, the job retires INVALID
 abort in the cycle a job is taken for        the job retires ABORTED
 binding
-abort in the cycle a job's reception ends    the job retires ABORTED
-with OK
+abort answered within 16 cycles after a      the job retires ABORTED, either stopped in
+job's last input beat                        reception (word 3 and the CRC, pivot and
+                                             iteration fields zero) or after its first
+                                             iteration
 ABORT write while a packet of the aborted    the packet is completed, the job retires after
 job is on ``m_axis_bits``                    its last word
 abort of every queued job that processing    each aborted job retires ABORTED, its record

@@ -188,8 +188,9 @@ fft_rx_age               out   32           cycles from the acceptance of the jo
                                             (saturating)
 fft_rx_captured          out   1            some antenna captured a block for the job, so
                                             ``fft_rx_age`` holds
-fft_rx_beat              out   1            a port took a beat of a block it captures for
-                                            the oldest announced job not yet reported
+fft_rx_beat              out   2            per sample slot, a port took a beat of a block it
+                                            captures for the unreported job of that slot, or
+                                            holds that job's start beat waiting for the slot
 sch_rx_stop              in    1            pulse, stop the reception of a job
 sch_rx_stop_slot         in    1            the sample slot of that job
 sch_fwd_start            in    1            pulse, start a forward transform
@@ -277,14 +278,18 @@ is high 5 cycles after the port takes the beat that finishes the last antenna of
 is MALFORMED if any antenna's block had the wrong length, else MISSING if any antenna saw a newer
 block, else OK.
 
-``sch_rx_stop`` names an announced job that has not been reported by its sample slot. From the
-next cycle on, no framer writes a beat for it. A framer that captures the job's block ends the
+``sch_rx_stop`` names an announced job that has not been reported by its sample slot. The two
+unreported jobs name different slots, and ``pfd_sch`` drives a stop only in a cycle after the job's
+``sch_bind_valid`` and before it has seen the job's ``fft_rx_done``. A stop in or after the cycle of
+the job's report has no effect, and since a job is announced no earlier than two cycles after the
+report that frees its place in the list, a stop never reaches the job announced next on that slot.
+From the cycle after the stop, no framer writes a beat for the job. A framer that captures the job's block ends the
 capture and discards beats up to the next valid start beat, a framer that waits for the job's
 block finishes the job at once, and a framer that comes to the job later finishes it without
 looking at its port. The job is reported on ``fft_rx_done`` in announcement order, at most 8 cycles
 after the stop once every job ahead of it has been reported, with the code and age its ports left,
 which ``pfd_sch`` ignores. A stop that names no such job has no effect. ``fft_rx_beat`` drives the
-input watchdog of ``pfd_sch`` and may lag the port by a fixed number of cycles.
+input watchdog of ``pfd_sch`` and may lag the port by up to 4 cycles.
 
 Beside each skid buffer, ``pfd_skid_age`` keeps the age of the beats it holds, counted from the
 port's handshake, so a framer knows how long ago the port accepted the beat it looks at. A framer
@@ -762,7 +767,7 @@ ilv_gather_*             in                   gather beats
 dec_done_*               in                   decoded blocks
 dec_bits_idle            in    1              packets have left
 dec_bits_beat            in    1              a word left on ``m_axis_bits``
-fft_rx_beat              in    1              a beat of the oldest unreported job's block
+fft_rx_beat              in    2              per slot, a beat of the unreported job's block
 sch_rx_stop              out   1              pulse, stop a job's reception in pfd_fft
 sch_rx_stop_slot         out   1              its sample slot
 sch_dec_drop             out   1              pulse, drop the packets not yet started
@@ -900,17 +905,20 @@ The processing watchdog counts cycles without progress while a job is processed 
 processing and in every cycle with a pass position issued, ``fft_fwd_valid``, ``fft_inv_valid``,
 ``ilv_gather_valid``, ``dec_done_valid`` or ``dec_bits_beat``.
 
-An abort matches the jobs in the ring, and the job taken in the same cycle, by tag or all of them.
-A job whose reception has not ended gets ``sch_rx_stop`` for its sample slot, and the estimates
+An abort matches the jobs in the ring, and the job taken in the same cycle unless it is INVALID,
+by tag or all of them. A job that ``pfd_fft`` has not reported gets ``sch_rx_stop`` for its sample
+slot, in a cycle after its announcement, and the estimates
 framer stops serving it in the same way (a capture ends and the port discards up to the next
 valid start beat). A job announced behind one whose reception goes on is stopped as well, and its
 framers finish it when they come to it. The job is then reported by both framers and leaves the
 head with code ABORTED, which releases its slots at once and retires it as a failed reception
 does. A job whose reception has ended waits in the ring with the abort recorded and retires ABORTED
 when it reaches the head, unless its reception failed. The input watchdog counts for the oldest job
-in the ring not yet reported by both framers, restarts when that job changes and on
-``fft_rx_beat`` or a beat captured by the estimates framer for it, and on reaching
-``ctl_rx_timeout`` stops the job as an abort does, with code TIMEOUT. A job stopped in reception
+in the ring not yet reported by both framers. It restarts when that job changes, on a write of
+``ctl_rx_timeout`` (a change of its value), on ``fft_rx_beat`` of the job's slot while ``pfd_fft``
+has not reported the job, and when the estimates framer captures a beat for the job or holds its
+start beat waiting for an estimate slot. On reaching ``ctl_rx_timeout`` it stops the job as an
+abort does, with code TIMEOUT. A job stopped in reception
 reports zero cycles.
 
 The figures below come from a run of the whole block with 8 QPSK users on 4 antennas and caps of
