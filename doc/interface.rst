@@ -302,7 +302,7 @@ the rebuild of a permutation bank (4,356 cycles) and about 1,200 cycles at the e
 decode, so WATCHDOG should not be set below 8,192.
 
 Each watchdog expires in the cycle in which its counter, counting from zero at its restart, equals
-its limit. A write to TIMEOUT or WATCHDOG restarts that counter, and while a limit is zero its
+its limit. A change of TIMEOUT or WATCHDOG restarts that counter, and while a limit is zero its
 counter stays at zero. The processing watchdog stops a job only through the job's own pipeline: a
 job whose decoder never reports a block does not retire, and only reset recovers the block then.
 

@@ -902,7 +902,7 @@ not affected.
 
 The processing watchdog counts cycles without progress while a job is processed and
 ``ctl_proc_timeout`` is not zero. It restarts when the job leaves the head of the ring for
-processing and in every cycle with a pass position issued, ``fft_fwd_valid``, ``fft_inv_valid``,
+processing, when ``ctl_proc_timeout`` changes, and in every cycle with a pass position issued, ``fft_fwd_valid``, ``fft_inv_valid``,
 ``ilv_gather_valid``, ``dec_done_valid`` or ``dec_bits_beat``.
 
 An abort matches the jobs in the ring, and the job taken in the same cycle unless it is INVALID,
