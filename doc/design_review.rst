@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it, working concrete cases
 through it. A second review of the plan added the cases R-1 to R-5, and a review of the permutation
-banks in one wide macro per bank added PB-1 to PB-4. Each row gives the failing case, its severity,
+banks in one wide macro per bank added PB-1 to PB-4, and a review of the abort and watchdog
+specification added AW-1 to AW-11. Each row gives the failing case, its severity,
 the fix now in the specification, and the test or run that covers it.
 A test named as planned has not been written yet.
 
@@ -74,4 +75,42 @@ PB-4    low      PERM_COMMIT in the cycle after the last        No build starts 
                  PERM_DATA could start the builder before the   written.                                      assertion; never
                  last load word reached the bank, which then                                                  triggered by the tests
                  fails a valid table.
+AW-1    high     J1's antennas are reported while its estimates A stop goes only to a job that pfd_fft has    planned: top-abort-sim
+                 still arrive, J3 is announced on J1's slot,    not reported, after its announcement, and a
+                 and an abort or timeout of J1 stops slot 0.    stop in or after the cycle of the report has
+                 The stop hits J3, which then processes J1's    no effect.
+                 samples.
+AW-2    medium   An abort in the cycle J3 is taken sends its    The stop comes in a cycle after the job's     planned: top-abort-sim
+                 stop before J3 is announced, so no job is      sch_bind_valid.
+                 stopped and J3 waits for blocks that never
+                 come.
+AW-3    medium   A control upset leaves a lane that never       Not fixed: no unit can be flushed. The        not covered (known issue)
+                 reports a block. The watchdog expires, but the interface states that only reset recovers
+                 job waits for its iteration's decodes and      such a hang.
+                 never retires.
+AW-4    medium   J1's estimates never come and J2's antenna     fft_rx_beat has one bit per sample slot, and  planned: top-timeout-sim
+                 beats restart J1's input watchdog, which then  pfd_sch counts only the beats of the watched
+                 never expires.                                 job.
+AW-5    medium   m_axis_bits stalls, both estimate slots stay   A start beat held while it waits for a slot   planned: top-timeout-sim
+                 held, and a job whose start beat waits at the  restarts the counter, so TIMEOUT need only
+                 port times out although its block has arrived. exceed the block period.
+AW-6    medium   A packet queued behind the one in flight       No packet starts later than 8 cycles after    planned: top-abort-sim
+                 raises its header one cycle after the ABORT    the failure.
+                 response, before the drop pulse, and a checker
+                 of the old wording fails.
+AW-7    low      An abort a few cycles after the last input     An Ordering row allows either record for an   planned: top-abort-sim
+                 beat gives a record with zero fields or one    abort within 16 cycles of the last input
+                 after the first iteration, depending on        beat.
+                 internal timing.
+AW-8    low      Abort-all with an INVALID job taken in the     An abort does not affect an INVALID job, also planned: top-abort-sim
+                 same cycle retires it ABORTED.                 in its take cycle.
+AW-9    low      A job aborted while its lanes wait for a bank  The bound adds any wait for a bank build or   not covered by a test
+                 rebuild retires later than the stated 12,000   rebuild.
+                 cycles.
+AW-10   low      A limit written while its counter runs, or a   Expiry at equality, restart on a change of    planned: top-watchdog-sim
+                 zero limit, had no stated outcome.             the limit, counter held at zero while the
+                                                                limit is zero.
+AW-11   low      A parity error in a builder read of a bank     Not fixed: listed in the known issues.        not covered (known issue)
+                 that the processing job does not use fails
+                 that job with PARITY.
 ======= ======== ============================================== ============================================= =========================
