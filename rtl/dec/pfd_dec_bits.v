@@ -137,8 +137,9 @@ module pfd_dec_bits (
   wire [FIFO_COUNT_W-1:0] fifo_count;
   wire fifo_pop = fifo_out_valid && m_axis_bits_tready;
 
-  // A header enters the FIFO only when it is empty, so it is valid on the port in the cycle
-  // after its write. A drop can then remove the packet without searching the FIFO.
+  // A header enters the FIFO only once the FIFO drains, so it is valid on the port in the cycle
+  // after its write and a drop never has to take words back out of the FIFO. This leaves one
+  // idle cycle between packets.
   wire fifo_clear = fifo_count == {FIFO_COUNT_W{1'b0}}
       || (fifo_count == {{(FIFO_COUNT_W - 1) {1'b0}}, 1'b1} && fifo_pop);
 
