@@ -15,6 +15,16 @@ module pfd_dec_checker (
     input logic [31:0] dec_ext_data,
     input logic [ 1:0] dec_done_valid,
     input logic [ 1:0] sch_rel_valid,
+    input logic [ 1:0] sch_rel_send,
+    input logic        sch_dec_drop,
+    input logic        dec_bits_idle,
+    input logic        dec_bits_beat,
+    input logic [ 1:0] lane0_buffer0,
+    input logic [ 1:0] lane0_buffer1,
+    input logic [ 1:0] lane1_buffer0,
+    input logic [ 1:0] lane1_buffer1,
+    input logic [ 1:0] read_enable,
+    input logic [ 1:0] read_buffer,
     input logic [ 1:0] waiting0,
     input logic [ 1:0] waiting1,
     input logic [ 1:0] lane_idle,
@@ -84,6 +94,67 @@ module pfd_dec_checker (
       {m_axis_bits_tdata, m_axis_bits_tlast}
   ))
   else $error("m_axis_bits beat changed while stalled");
+
+  beat_is_handshake :
+  assert property (dec_bits_beat == (m_axis_bits_tvalid && m_axis_bits_tready))
+  else $error("dec_bits_beat differs from the m_axis_bits handshake");
+
+  // packet drop
+  localparam logic [1:0] Sending = 2'd3;
+
+  logic packet_open_q;
+  logic dropped_q;
+  wire packet_open = packet_open_q || m_axis_bits_tvalid;
+  wire packet_end = m_axis_bits_tvalid && m_axis_bits_tready && m_axis_bits_tlast;
+  wire release_send = |(sch_rel_valid & sch_rel_send);
+  wire [7:0] buffer_states = {lane1_buffer1, lane1_buffer0, lane0_buffer1, lane0_buffer0};
+  wire [2:0] sending = 3'(lane0_buffer0 == Sending) + 3'(lane0_buffer1 == Sending) +
+      3'(lane1_buffer0 == Sending) + 3'(lane1_buffer1 == Sending);
+
+  // a packet is open from its header's first valid cycle to its last word
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      packet_open_q <= 1'b0;
+      dropped_q <= 1'b0;
+    end else begin
+      packet_open_q <= packet_open && !packet_end;
+      if (sch_dec_drop) dropped_q <= 1'b1;
+      else if (release_send) dropped_q <= 1'b0;
+    end
+  end
+
+  no_packet_after_drop :
+  assert property (m_axis_bits_tvalid && !packet_open_q |-> !dropped_q)
+  else $error("a packet starts on m_axis_bits after a drop with no release since");
+
+  drop_keeps_open_packet :
+  assert property (sch_dec_drop && packet_open && !packet_end |=> !dec_bits_idle)
+  else $error("the packet on m_axis_bits is not completed after a drop");
+
+  drop_idle_at_once :
+  assert property (sch_dec_drop && !packet_open |=> dec_bits_idle && sending == 3'd0)
+  else $error("idle low or a buffer still sending after a drop with no packet on the port");
+
+  drop_idle_after_packet :
+  assert property ((dropped_q || sch_dec_drop) && packet_end && !release_send |=> dec_bits_idle)
+  else $error("idle low after the last packet left following a drop");
+
+  idle_sends_nothing :
+  assert property (dec_bits_idle |-> sending == 3'd0)
+  else $error("dec_bits_idle high with %0d buffers still sending", sending);
+
+  drop_frees_buffers :
+  assert property (sch_dec_drop |=> sending <= 3'd1)
+  else $error("%0d buffers still sending after a drop", sending);
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_read
+    read_sending_buffer :
+    assert property (read_enable[lane] |-> buffer_states[4*lane+2*read_buffer[lane]+:2] == Sending)
+    else
+      $error(
+          "lane %0d: packet read from buffer %0d, which is not sending", lane, read_buffer[lane]
+      );
+  end
 
 endmodule
 
@@ -180,6 +251,16 @@ bind pfd_dec pfd_dec_checker u_dec_checker (
     .dec_ext_data        (dec_ext_data),
     .dec_done_valid      (dec_done_valid),
     .sch_rel_valid       (sch_rel_valid),
+    .sch_rel_send        (sch_rel_send),
+    .sch_dec_drop        (sch_dec_drop),
+    .dec_bits_idle       (dec_bits_idle),
+    .dec_bits_beat       (dec_bits_beat),
+    .lane0_buffer0       (g_lane[0].u_hd.state_q[0]),
+    .lane0_buffer1       (g_lane[0].u_hd.state_q[1]),
+    .lane1_buffer0       (g_lane[1].u_hd.state_q[0]),
+    .lane1_buffer1       (g_lane[1].u_hd.state_q[1]),
+    .read_enable         (rd_en),
+    .read_buffer         (rd_buffer),
     .waiting0            (g_lane[0].u_hd.waiting_q),
     .waiting1            (g_lane[1].u_hd.waiting_q),
     .lane_idle           ({g_lane[1].idle, g_lane[0].idle}),

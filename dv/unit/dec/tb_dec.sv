@@ -12,6 +12,9 @@ module tb_dec;
   localparam int DecisionDelayMax = 150;
   localparam int SendPercent = 80;
   localparam int ReadyPercent = 70;
+  localparam int DropWordsTaken[5] = '{0, 1, 16, 31, 32};
+  localparam int DropDelayMax = 5;
+  localparam int DropBlocks = 12;
   localparam logic [15:0] TableWriteOnes = 16'h080e;
   localparam logic [15:0] TableReadMask = 16'hf7f1;
 
@@ -132,6 +135,7 @@ module tb_dec;
     end
     packet_queue.delete();
     packet_words.delete();
+    packet_shown = 1'b0;
     abort_drivers = 1'b0;
     rst_n = 1'b1;
   endtask
@@ -299,6 +303,15 @@ module tb_dec;
     join
     wait_quiet();
 
+    // packet drops between the lanes, then the next blocks as usual
+    $display("packet drops");
+    begin
+      int drop_list[$];
+      for (int index = 0; index < DropBlocks; index++)
+      drop_list.push_back(find_case(names_57[index%names_57.size()]));
+      drop_cases(drop_list);
+    end
+
     // measured figures
     begin
       longint latency_ext;
@@ -340,11 +353,12 @@ module tb_dec;
 
     check(
         blocks_checked >= 4 * names_57.size() + 2 * names_23_35.size() + 2 + names_qam4.size() + 1 +
-              2 * names_parallel8.size() + 2 * names_qam16.size() + 2 * names_parallel16.size(),
+              2 * names_parallel8.size() + 2 * names_qam16.size() + 2 * names_parallel16.size() +
+              2 * DropBlocks,
         $sformatf("only %0d blocks checked", blocks_checked));
     check(packets_checked > 0, "no packet checked");
-    $display("%0d blocks, %0d packets, %0d checks, %0d errors", blocks_checked, packets_checked,
-             checks, errors);
+    $display("%0d blocks, %0d packets, %0d dropped, %0d checks, %0d errors", blocks_checked,
+             packets_checked, packets_dropped, checks, errors);
     if (errors != 0) $fatal(1, "TEST FAILED, %0d errors", errors);
     $display("TEST PASSED");
     $finish;

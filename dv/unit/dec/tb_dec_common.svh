@@ -158,6 +158,7 @@
   int packets_checked = 0;
   bit abort_drivers = 1'b0;
   bit sync_decisions = 1'b0;
+  bit hold_decisions = 1'b0;
   bit late_decisions[Lanes] = '{1'b0, 1'b0};
   bit measure_lane0 = 1'b0;
   longint lane0_first_cycles[$];
@@ -306,6 +307,8 @@
       released.delete();
       released_user.delete();
       @(negedge clk);
+      // a drop case makes its own decisions meanwhile
+      if (hold_decisions) continue;
       sch_rel_valid = 2'b00;
       for (int lane = 0; lane < Lanes; lane++) begin
         // a late decision meets the completion of the lane's next block
@@ -336,6 +339,8 @@
 
   // bit packets
   logic [31:0] packet_words[$];
+  bit packet_shown = 1'b0;
+  int packets_dropped = 0;
 
   initial begin
     m_axis_bits_tready = 1'b0;
@@ -348,6 +353,8 @@
   always @(posedge clk) begin : packet_monitor
     packet_t packet;
     int words;
+    // the header of the oldest expected packet has been valid on the port
+    if (rst_n && m_axis_bits_tvalid) packet_shown = 1'b1;
     if (rst_n && m_axis_bits_tvalid && m_axis_bits_tready) begin
       packet_words.push_back(m_axis_bits_tdata);
       if (m_axis_bits_tlast) begin
@@ -377,6 +384,15 @@
           packet_checked(packet);
         end
         packet_words.delete();
+        packet_shown = 1'b0;
+      end
+    end
+    // a drop removes every expected packet whose header has not been valid, the packets released
+    // in this cycle included
+    if (rst_n && sch_dec_drop) begin
+      while (packet_queue.size() > int'(packet_shown)) begin
+        void'(packet_queue.pop_back());
+        packets_dropped++;
       end
     end
   end
@@ -391,6 +407,144 @@
       if (waited > 20000) $fatal(1, "blocks still open after %0d cycles", waited);
     end
     repeat (10) @(posedge clk);
+  endtask
+
+  // decisions made by a drop case while hold_decisions is set, one lane per cycle at a falling edge
+  task automatic release_block(input int lane, input bit send);
+    block_t  block;
+    packet_t packet;
+    block = decide_queue[lane].pop_front();
+    void'(decide_cycle[lane].pop_front());
+    sch_rel_valid[lane] = 1'b1;
+    sch_rel_send[lane] = send;
+    sch_rel_header[32*lane+:32] = $urandom();
+    if (send) begin
+      packet.case_index = block.case_index;
+      packet.header = sch_rel_header[32*lane+:32];
+      packet_queue.push_back(packet);
+    end
+  endtask
+
+  task automatic wait_decoded(input int lane, input int blocks);
+    int waited = 0;
+    do begin
+      @(negedge clk);
+      sch_rel_valid = 2'b00;
+      waited++;
+      if (waited > 20000) $fatal(1, "lane %0d: no decoded block after %0d cycles", lane, waited);
+    end while (decide_queue[lane].size() < blocks || packet_queue.size() != 0 || !dec_bits_idle);
+  endtask
+
+  // Packet A of one lane is on the port with some of its words taken, B of the other lane waits
+  // behind it, and C of A's lane is released in the cycle of the drop. A must be completed, B and C
+  // never appear, and the port is idle once A has left.
+  task automatic drop_behind_packet(input int lane, input int words_taken);
+    int dropped_before;
+    int checked_before;
+    int waited;
+    logic [31:0] header_a;
+    wait_decoded(lane, 2);
+    wait_decoded(1 - lane, 1);
+    release_block(lane, 1'b1);
+    header_a = sch_rel_header[32*lane+:32];
+    @(negedge clk);
+    sch_rel_valid = 2'b00;
+    release_block(1 - lane, 1'b1);
+    @(negedge clk);
+    sch_rel_valid = 2'b00;
+    waited = 0;
+    while (!packet_shown || packet_words.size() < words_taken) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 2000) $fatal(1, "packet A not on the port after %0d cycles", waited);
+    end
+    check(packet_queue.size() == 2 && packet_queue[0].header == header_a, $sformatf(
+          "%0d packets expected before the drop", packet_queue.size()));
+    dropped_before = packets_dropped;
+    checked_before = packets_checked;
+    release_block(lane, 1'b1);
+    sch_dec_drop = 1'b1;
+    @(negedge clk);
+    sch_dec_drop  = 1'b0;
+    sch_rel_valid = 2'b00;
+    check(packets_dropped - dropped_before == 2, $sformatf(
+          "drop after %0d words of A: %0d packets dropped, expected 2",
+          words_taken,
+          packets_dropped - dropped_before
+          ));
+    waited = 0;
+    while (packets_checked == checked_before) begin
+      check(!dec_bits_idle, "dec_bits_idle high while packet A is on the port");
+      @(negedge clk);
+      waited++;
+      if (waited > 2000) $fatal(1, "packet A not completed after %0d cycles", waited);
+    end
+    check(dec_bits_idle, "dec_bits_idle low after packet A left");
+    check(packet_queue.size() == 0, "packets still expected after the drop");
+  endtask
+
+  // A packet released into an idle port and dropped some cycles later, which removes it unless
+  // its header has been valid by then. Returns whether it was dropped.
+  task automatic drop_after_release(input int lane, input int delay, output bit dropped);
+    int dropped_before;
+    wait_decoded(lane, 1);
+    dropped_before = packets_dropped;
+    release_block(lane, 1'b1);
+    for (int cycle_index = 0; cycle_index < delay; cycle_index++) begin
+      @(negedge clk);
+      sch_rel_valid = 2'b00;
+    end
+    sch_dec_drop = 1'b1;
+    @(negedge clk);
+    sch_dec_drop = 1'b0;
+    sch_rel_valid = 2'b00;
+    dropped = packets_dropped != dropped_before;
+    if (dropped)
+      check(dec_bits_idle, $sformatf("dec_bits_idle low after a drop %0d cycles late", delay));
+  endtask
+
+  // a drop with nothing released changes nothing
+  task automatic drop_idle();
+    wait_quiet();
+    @(negedge clk);
+    sch_dec_drop = 1'b1;
+    @(negedge clk);
+    sch_dec_drop = 1'b0;
+    check(dec_bits_idle && !m_axis_bits_tvalid, "a drop with no packet left the port busy");
+  endtask
+
+  // the drop cases on two lanes that decode the given blocks meanwhile
+  task automatic drop_cases(input int cases[$]);
+    int dropped;
+    int completed;
+    bit was_dropped;
+    int checked_before;
+    drop_idle();
+    hold_decisions = 1'b1;
+    sch_rel_valid  = 2'b00;
+    fork
+      foreach (cases[index]) play(0, cases[index], 2, -1, index + 1 < cases.size());
+      foreach (cases[index]) play(1, cases[cases.size()-1-index], 0, -1, index + 1 < cases.size());
+      begin
+        foreach (DropWordsTaken[index]) drop_behind_packet(index % 2, DropWordsTaken[index]);
+        dropped   = 0;
+        completed = 0;
+        for (int delay = 0; delay <= DropDelayMax; delay++) begin
+          drop_after_release(delay % 2, delay, was_dropped);
+          if (was_dropped) dropped++;
+          else completed++;
+        end
+        check(dropped > 0 && completed > 0, $sformatf(
+              "late drops: %0d dropped and %0d completed, expected some of each", dropped, completed
+              ));
+        @(negedge clk);
+        sch_rel_valid  = 2'b00;
+        hold_decisions = 1'b0;
+        checked_before = packets_checked;
+      end
+    join
+    wait_quiet();
+    check(packets_checked > checked_before, "no packet after the drops");
   endtask
 
   // table access

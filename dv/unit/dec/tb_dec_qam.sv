@@ -7,10 +7,13 @@ module tb_dec_qam;
   localparam int QpskWords = 32;
   localparam int QamWords = 96;
   localparam int CasesMax = 8;
-  localparam longint WatchdogCycles = 60000;
+  localparam longint WatchdogCycles = 100000;
   localparam int DecisionDelayMax = 150;
   localparam int SendPercent = 85;
   localparam int ReadyPercent = 70;
+  localparam int DropWordsTaken[3] = '{0, 48, 96};
+  localparam int DropDelayMax = 5;
+  localparam int DropBlocks = 10;
   localparam logic [15:0] TableWriteOnes = 16'h0000;
   localparam logic [15:0] TableReadMask = 16'hffff;
 
@@ -209,13 +212,23 @@ module tb_dec_qam;
           latency_ext, latency_done);
     end
 
-    check(qam_blocks_checked == 8, $sformatf("%0d 16-QAM blocks checked", qam_blocks_checked));
-    check(blocks_checked == 10, $sformatf("%0d blocks checked", blocks_checked));
+    // drops of 16-QAM packets, whose payload takes 96 words
+    $display("packet drops");
+    begin
+      int drop_list[$];
+      int qam_cases[3] = '{qam_clean, qam_noisy, qam_random};
+      for (int index = 0; index < DropBlocks; index++) drop_list.push_back(qam_cases[index%3]);
+      drop_cases(drop_list);
+    end
+
+    check(qam_blocks_checked == 8 + 2 * DropBlocks, $sformatf(
+          "%0d 16-QAM blocks checked", qam_blocks_checked));
+    check(blocks_checked == 10 + 2 * DropBlocks, $sformatf("%0d blocks checked", blocks_checked));
     check(qam_packets_checked > 0 && packets_checked > qam_packets_checked, $sformatf(
           "%0d packets, %0d of 16-QAM", packets_checked, qam_packets_checked));
     check(saturated_app_values > 0, "no code symbol value at 1023");
-    $display("%0d blocks, %0d packets, %0d checks, %0d errors", blocks_checked, packets_checked,
-             checks, errors);
+    $display("%0d blocks, %0d packets, %0d dropped, %0d checks, %0d errors", blocks_checked,
+             packets_checked, packets_dropped, checks, errors);
     if (errors != 0) $fatal(1, "TEST FAILED, %0d errors", errors);
     $display("TEST PASSED");
     $finish;
