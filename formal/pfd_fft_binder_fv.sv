@@ -13,7 +13,8 @@ module pfd_fft_binder_fv (
     input logic [3:0] done,
     input logic [7:0] done_code,
     input logic [63:0] done_peak,
-    input logic [3:0] capture_beat
+    input logic [3:0] capture_beat,
+    input logic [3:0] start_wait
 );
 
   `include "pfd_defs.vh"
@@ -47,7 +48,7 @@ module pfd_fft_binder_fv (
   logic                         rx_slot;
   logic [                  3:0] rx_code;
   logic [                  3:0] rx_shift;
-  logic                         rx_beat;
+  logic [                  1:0] rx_beat;
 
   pfd_fft_binder u_dut (
       .clk          (clk),
@@ -65,6 +66,7 @@ module pfd_fft_binder_fv (
       .done_code    (done_code),
       .done_peak    (done_peak),
       .capture_beat (capture_beat),
+      .start_wait   (start_wait),
       .job_valid    (job_valid),
       .job_block    (job_block),
       .job_prefix   (job_prefix),
@@ -150,24 +152,29 @@ module pfd_fft_binder_fv (
     end
   end
 
-  // a stop names the unreported job on its slot, the one announced in the same cycle included
+  // a stop names the unreported job on its slot, the one announced in the same cycle included.
+  // A stop in the cycle of the report of its slot's job has no effect at all, so it reaches neither
+  // that job nor one announced on the slot in the same cycle or listed before the report.
+  logic                     stop_dropped;
   logic                     stop_here;
   logic [PositionWidth-1:0] stop_position;
   logic                     stop_new;
   logic [              2:0] stop_matches;
 
+  assign stop_dropped = stop_valid && rx_done && slot[report_position] == stop_slot;
+
   always @* begin
     stop_here = 1'b0;
     stop_position = '0;
     for (int position = 0; position < Live; position++) begin
-      if (stop_valid && 3'(position) < live_count && !reported[position] &&
+      if (stop_valid && !stop_dropped && 3'(position) < live_count && !reported[position] &&
           slot[position] == stop_slot) begin
         stop_here = 1'b1;
         stop_position = PositionWidth'(position);
       end
     end
-    stop_new = stop_valid && bind_valid && bind_slot == stop_slot;
-    stop_matches = 3'(stop_new);
+    stop_new = stop_valid && !stop_dropped && bind_valid && bind_slot == stop_slot;
+    stop_matches = 3'(bind_valid && bind_slot == stop_slot);
     for (int position = 0; position < Live; position++) begin
       stop_matches = stop_matches + 3'(3'(position) < live_count && !reported[position] &&
           slot[position] == stop_slot);
@@ -176,15 +183,17 @@ module pfd_fft_binder_fv (
 
   // pfd_sch keeps at most two announced jobs unreported and four with slots, and it releases a slot
   // only after a report on it. Its unreported jobs alternate between the slots, so a stop names
-  // one job at most. A framer finishes and captures only for the job it serves.
+  // one job at most, unless it comes in the cycle of a report on its slot. A framer finishes,
+  // captures and waits only for the job it serves.
   always @* begin
     if (rst_n) begin
       assume (!bind_valid || (live_count - reported_count <= 3'd1 &&
           (live_count < 3'(Live) || release_here)));
       assume (!release_valid || release_here);
-      assume (!stop_valid || stop_matches <= 3'd1);
+      assume (!stop_valid || stop_dropped || stop_matches <= 3'd1);
       assume ((done & ~job_valid) == '0);
       assume ((capture_beat & ~job_valid) == '0);
+      assume ((start_wait & ~job_valid) == '0);
     end
   end
 
@@ -294,57 +303,64 @@ module pfd_fft_binder_fv (
       if (rst_n) begin
         stop_to_server :
         assert (job_stop[port] == (stop_here && serve_any[port] && served[port] == stop_position));
+        report_cycle_stop_dropped : assert (!stop_dropped || !job_stop[port]);
       end
     end
   end
 
-  // beats for the oldest unreported job, three cycles late: the positions of the first two
-  // unreported jobs when the beat was taken, and the reports since
-  logic       beat_first;
-  logic       beat_second;
-  logic [1:0] beat_first_delay;
-  logic [1:0] beat_second_delay;
-  logic [1:0] beat_reports_1;
-  logic       beat_first_3;
-  logic       beat_second_3;
-  logic [1:0] beat_reports_3;
-  logic       beat_expected;
+  // beats and waiting start beats by the slot of the job served, two cycles late, and the rank
+  // among the unreported jobs of the oldest job that had one. That job is still unreported when
+  // its beat shows, counting the reports from the cycle of the beat on.
+  logic [1:0] beat_slot;
+  logic       beat_any;
+  logic [1:0] beat_rank;
+  logic [1:0] beat_slot_1;
+  logic [1:0] beat_slot_2;
+  logic [1:0] beat_any_delay;
+  logic [1:0] beat_rank_1;
+  logic [1:0] beat_rank_2;
+  logic [1:0] report_delay;
+  logic [2:0] beat_reports;
 
   always @* begin
-    beat_first  = 1'b0;
-    beat_second = 1'b0;
+    beat_slot = '0;
+    beat_any  = 1'b0;
+    beat_rank = '0;
     for (int port = 0; port < Ports; port++) begin
-      if (capture_beat[port] && serve_any[port]) begin
-        beat_first  = beat_first || 3'(served[port]) == reported_count;
-        beat_second = beat_second || 3'(served[port]) == reported_count + 3'd1;
+      if ((capture_beat[port] || start_wait[port]) && serve_any[port]) begin
+        beat_slot[slot[served[port]]] = 1'b1;
+        if (!beat_any || 2'(3'(served[port]) - reported_count) < beat_rank) begin
+          beat_rank = 2'(3'(served[port]) - reported_count);
+        end
+        beat_any = 1'b1;
       end
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_first_delay  <= '0;
-      beat_second_delay <= '0;
-      beat_reports_1    <= '0;
-      beat_first_3      <= 1'b0;
-      beat_second_3     <= 1'b0;
-      beat_reports_3    <= '0;
+      beat_slot_1    <= '0;
+      beat_slot_2    <= '0;
+      beat_any_delay <= '0;
+      beat_rank_1    <= '0;
+      beat_rank_2    <= '0;
+      report_delay   <= '0;
     end else begin
-      beat_first_delay  <= {beat_first_delay[0], beat_first};
-      beat_second_delay <= {beat_second_delay[0], beat_second};
-      beat_reports_1    <= {beat_reports_1[0], rx_done};
-      beat_first_3      <= beat_first_delay[1];
-      beat_second_3     <= beat_second_delay[1];
-      beat_reports_3    <= 2'(beat_reports_1[1]) + 2'(beat_reports_1[0]) + 2'(rx_done);
+      beat_slot_1    <= beat_slot;
+      beat_slot_2    <= beat_slot_1;
+      beat_any_delay <= {beat_any_delay[0], beat_any};
+      beat_rank_1    <= beat_rank;
+      beat_rank_2    <= beat_rank_1;
+      report_delay   <= {report_delay[0], rx_done};
     end
   end
 
-  assign beat_expected = (beat_first_3 && beat_reports_3 == 2'd0) ||
-      (beat_second_3 && beat_reports_3 == 2'd1);
+  assign beat_reports = 3'(report_delay[1]) + 3'(report_delay[0]) + 3'(rx_done);
 
   always @* begin
     if (rst_n) begin
-      beat_of_oldest : assert (rx_beat == beat_expected);
+      beat_by_slot : assert (rx_beat == beat_slot_2);
+      beat_before_report : assert (!beat_any_delay[1] || beat_reports <= 3'(beat_rank_2));
     end
   end
 
@@ -368,7 +384,10 @@ module pfd_fft_binder_fv (
       cover (stop_here && stop_position == report_position && job_stop != '0);
       cover (stop_here && stop_position != report_position && job_stop == '0);
       cover (stop_new && !stop_here);
-      cover (rx_beat && beat_second_3);
+      cover (rx_beat == 2'b11);
+      cover (beat_any_delay[1] && beat_rank_2 == 2'd1 && rx_done);
+      cover (stop_dropped && bind_valid && bind_slot == stop_slot);
+      cover (stop_dropped && stop_matches == 3'd2);
     end
   end
 

@@ -51,6 +51,7 @@ module pfd_fft_framer_fv (
   logic                     done;
   logic [              1:0] done_code;
   logic                     capture_beat;
+  logic                     start_wait;
   logic [ PFD_SAMPLE_W-1:0] done_peak;
   logic                     write_valid;
   logic                     write_slot;
@@ -77,6 +78,7 @@ module pfd_fft_framer_fv (
       .done_code    (done_code),
       .done_peak    (done_peak),
       .capture_beat (capture_beat),
+      .start_wait   (start_wait),
       .write_valid  (write_valid),
       .write_slot   (write_slot),
       .write_half   (write_half),
@@ -121,6 +123,7 @@ module pfd_fft_framer_fv (
 
   logic                   bind_expected;
   logic                   capture_expected;
+  logic                   wait_expected;
   logic [ CountWidth-1:0] block_last;
   logic [ CountWidth-1:0] index;
   logic                   sample_expected;
@@ -133,6 +136,8 @@ module pfd_fft_framer_fv (
   assign bind_expected = take && start_ok && !in_block && enable && job_valid && number_match &&
       !job_stop;
   assign capture_expected = bind_expected || (take && in_block);
+  assign wait_expected = s_tvalid && start_ok && !in_block && enable && job_valid &&
+      number_match && !job_slot_free;
   assign block_last = CountWidth'(prefix) + CountWidth'(PFD_N - 1);
   assign index = count - CountWidth'(prefix);
   assign sample_expected = take && in_block && count >= CountWidth'(prefix);
@@ -220,10 +225,12 @@ module pfd_fft_framer_fv (
     end
   end
 
-  // beats of the captured block, counted by the input watchdog
+  // beats of the captured block and start beats waiting for the slot, counted by the input watchdog
   always @* begin
     if (rst_n) begin
       capture_as_specified : assert (capture_beat == capture_expected);
+      wait_as_specified : assert (start_wait == wait_expected);
+      wait_holds_beat : assert (!start_wait || !s_tready);
     end
   end
 
@@ -284,6 +291,7 @@ module pfd_fft_framer_fv (
       cover (done && done_code == CodeMissing);
       cover (stop_resynced && write_valid);
       cover (job_stop && in_block && write_valid);
+      cover (start_wait && job_stop);
     end
   end
 

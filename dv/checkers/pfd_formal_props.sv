@@ -19,6 +19,7 @@ module pfd_fft_framer_props (
     input logic        done,
     input logic [ 1:0] done_code,
     input logic        capture_beat,
+    input logic        start_wait,
     input logic        write_valid,
     input logic        write_slot,
     input logic        write_half,
@@ -70,6 +71,7 @@ module pfd_fft_framer_props (
 
   logic                  bind_expected;
   logic                  capture_expected;
+  logic                  wait_expected;
   logic [CountWidth-1:0] block_last;
   logic [CountWidth-1:0] index;
   logic                  sample_expected;
@@ -82,6 +84,8 @@ module pfd_fft_framer_props (
   assign bind_expected = take && start_ok && !in_block && enable && job_valid && number_match &&
       !job_stop;
   assign capture_expected = bind_expected || (take && in_block);
+  assign wait_expected = s_tvalid && start_ok && !in_block && enable && job_valid &&
+      number_match && !job_slot_free;
   assign block_last = CountWidth'(prefix) + CountWidth'(BlockSamples - 1);
   assign index = count - CountWidth'(prefix);
   assign sample_expected = take && in_block && count >= CountWidth'(prefix);
@@ -185,6 +189,10 @@ module pfd_fft_framer_props (
         "%m: capture_beat %0d, expected %0d", $sampled(capture_beat), $sampled(capture_expected)
     );
 
+  wait_as_specified :
+  assert property (@(posedge clk) disable iff (!rst_n) start_wait == wait_expected)
+  else $error("%m: start_wait %0d, expected %0d", $sampled(start_wait), $sampled(wait_expected));
+
   // block length
   done_as_specified :
   assert property (@(posedge clk) disable iff (!rst_n) done == done_expected)
@@ -236,6 +244,9 @@ module pfd_fft_framer_props (
   stop_in_capture_seen :
   cover property (@(posedge clk) disable iff (!rst_n) job_stop && in_block);
 
+  start_wait_seen :
+  cover property (@(posedge clk) disable iff (!rst_n) start_wait);
+
 endmodule
 
 bind pfd_fft_framer pfd_fft_framer_props u_framer_props (
@@ -256,6 +267,7 @@ bind pfd_fft_framer pfd_fft_framer_props u_framer_props (
     .done         (done),
     .done_code    (done_code),
     .capture_beat (capture_beat),
+    .start_wait   (start_wait),
     .write_valid  (write_valid),
     .write_slot   (write_slot),
     .write_half   (write_half),
@@ -279,6 +291,7 @@ module pfd_fft_binder_props (
     input logic [ 3:0] done,
     input logic [ 7:0] done_code,
     input logic [ 3:0] capture_beat,
+    input logic [ 3:0] start_wait,
     input logic [ 3:0] job_valid,
     input logic [63:0] job_block,
     input logic [31:0] job_prefix,
@@ -288,7 +301,7 @@ module pfd_fft_binder_props (
     input logic        rx_done,
     input logic        rx_slot,
     input logic [ 3:0] rx_code,
-    input logic        rx_beat
+    input logic [ 1:0] rx_beat
 );
 
   localparam int Ports = 4;
@@ -320,6 +333,7 @@ module pfd_fft_binder_props (
   logic [        Ports-1:0] serve_any;
   logic [PositionWidth-1:0] served           [Ports];
   logic [        Ports-1:0] free_expected;
+  logic                     stop_dropped;
   logic                     stop_here;
   logic [PositionWidth-1:0] stop_position;
   logic                     stop_new;
@@ -361,14 +375,16 @@ module pfd_fft_binder_props (
       end
     end
 
-    // a stop names the unreported job on its slot, the one announced with it included
+    // a stop names the unreported job on its slot, the one announced with it included, and has
+    // no effect in the cycle of the report of its slot's job
+    stop_dropped = stop_valid && rx_done && slot[report_position] == stop_slot;
     stop_here = 1'b0;
     stop_position = '0;
-    stop_new = stop_valid && bind_valid && bind_slot == stop_slot;
-    stop_matches = 3'(stop_new);
+    stop_new = stop_valid && !stop_dropped && bind_valid && bind_slot == stop_slot;
+    stop_matches = 3'(bind_valid && bind_slot == stop_slot);
     for (int position = 0; position < Live; position++) begin
       if (3'(position) < live_count && !reported[position] && slot[position] == stop_slot) begin
-        stop_here = stop_valid;
+        stop_here = stop_valid && !stop_dropped;
         stop_position = PositionWidth'(position);
         stop_matches = stop_matches + 3'd1;
       end
@@ -433,45 +449,50 @@ module pfd_fft_binder_props (
     end
   end
 
-  // beats for the first two unreported jobs, and the reports in the three cycles that follow
-  logic       beat_first;
-  logic       beat_second;
-  logic [1:0] beat_first_delay;
-  logic [1:0] beat_second_delay;
-  logic [1:0] beat_reports_1;
-  logic       beat_first_3;
-  logic       beat_second_3;
-  logic [1:0] beat_reports_3;
-  logic       beat_expected;
+  // beats and waiting start beats by the slot of the job served, and the rank among the unreported
+  // jobs of the oldest job that had one, two cycles late, with the reports since the beat
+  logic [1:0] beat_slot;
+  logic       beat_any;
+  logic [1:0] beat_rank;
+  logic [1:0] beat_slot_1;
+  logic [1:0] beat_slot_2;
+  logic [1:0] beat_any_delay;
+  logic [1:0] beat_rank_1;
+  logic [1:0] beat_rank_2;
+  logic [1:0] report_delay;
+  logic [2:0] beat_reports;
 
   always_comb begin
-    beat_first  = 1'b0;
-    beat_second = 1'b0;
+    beat_slot = '0;
+    beat_any  = 1'b0;
+    beat_rank = '0;
     for (int port = 0; port < Ports; port++) begin
-      if (capture_beat[port] && serve_any[port]) begin
-        beat_first  = beat_first || 3'(served[port]) == reported_count;
-        beat_second = beat_second || 3'(served[port]) == reported_count + 3'd1;
+      if ((capture_beat[port] || start_wait[port]) && serve_any[port]) begin
+        beat_slot[slot[served[port]]] = 1'b1;
+        if (!beat_any || 2'(3'(served[port]) - reported_count) < beat_rank) begin
+          beat_rank = 2'(3'(served[port]) - reported_count);
+        end
+        beat_any = 1'b1;
       end
     end
-    beat_expected = (beat_first_3 && beat_reports_3 == 2'd0) ||
-        (beat_second_3 && beat_reports_3 == 2'd1);
+    beat_reports = 3'(report_delay[1]) + 3'(report_delay[0]) + 3'(rx_done);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_first_delay  <= '0;
-      beat_second_delay <= '0;
-      beat_reports_1    <= '0;
-      beat_first_3      <= 1'b0;
-      beat_second_3     <= 1'b0;
-      beat_reports_3    <= '0;
+      beat_slot_1    <= '0;
+      beat_slot_2    <= '0;
+      beat_any_delay <= '0;
+      beat_rank_1    <= '0;
+      beat_rank_2    <= '0;
+      report_delay   <= '0;
     end else begin
-      beat_first_delay  <= {beat_first_delay[0], beat_first};
-      beat_second_delay <= {beat_second_delay[0], beat_second};
-      beat_reports_1    <= {beat_reports_1[0], rx_done};
-      beat_first_3      <= beat_first_delay[1];
-      beat_second_3     <= beat_second_delay[1];
-      beat_reports_3    <= 2'(beat_reports_1[1]) + 2'(beat_reports_1[0]) + 2'(rx_done);
+      beat_slot_1    <= beat_slot;
+      beat_slot_2    <= beat_slot_1;
+      beat_any_delay <= {beat_any_delay[0], beat_any};
+      beat_rank_1    <= beat_rank;
+      beat_rank_2    <= beat_rank_1;
+      report_delay   <= {report_delay[0], rx_done};
     end
   end
 
@@ -528,11 +549,16 @@ module pfd_fft_binder_props (
   assert property (@(posedge clk) disable iff (!rst_n) (capture_beat & ~job_valid) == '0)
   else $error("%m: framer captured a beat without a job");
 
+  binder_wait_served :
+  assert property (@(posedge clk) disable iff (!rst_n) (start_wait & ~job_valid) == '0)
+  else $error("%m: framer waits for a slot without a job");
+
   binder_stop_names_one :
-  assert property (@(posedge clk) disable iff (!rst_n) stop_valid |-> stop_matches <= 3'd1)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stop_valid && !stop_dropped |-> stop_matches <= 3'd1)
   else $error("%m: stop of slot %0d names two unreported jobs", $sampled(stop_slot));
 
-  // reception stop, and the beats of the oldest unreported job three cycles late
+  // reception stop, and the beats by slot two cycles late
   stop_to_server :
   assert property (@(posedge clk) disable iff (!rst_n)
       job_stop == ({Ports{stop_here}} & serve_any & {
@@ -543,9 +569,18 @@ module pfd_fft_binder_props (
   }))
   else $error("%m: stop reached ports %b", $sampled(job_stop));
 
-  beat_of_oldest :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_beat == beat_expected)
-  else $error("%m: rx_beat %0d, expected %0d", $sampled(rx_beat), $sampled(beat_expected));
+  report_cycle_stop_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) stop_dropped |-> job_stop == '0)
+  else $error("%m: stop in the report cycle of slot %0d reached a port", $sampled(stop_slot));
+
+  beat_by_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_beat == beat_slot_2)
+  else $error("%m: rx_beat %b, expected %b", $sampled(rx_beat), $sampled(beat_slot_2));
+
+  beat_before_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_any_delay[1] |-> beat_reports <= 3'(beat_rank_2))
+  else $error("%m: beat shows after the report of its job");
 
   // each port serves the oldest job it has not finished, and gets its slot only when no older live
   // job holds it
@@ -629,6 +664,9 @@ module pfd_fft_binder_props (
   stop_seen :
   cover property (@(posedge clk) disable iff (!rst_n) stop_here && job_stop != '0);
 
+  beat_both_slots_seen :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_beat == 2'b11);
+
 endmodule
 
 bind pfd_fft_binder pfd_fft_binder_props u_binder_props (
@@ -646,6 +684,7 @@ bind pfd_fft_binder pfd_fft_binder_props u_binder_props (
     .done         (done),
     .done_code    (done_code),
     .capture_beat (capture_beat),
+    .start_wait   (start_wait),
     .job_valid    (job_valid),
     .job_block    (job_block),
     .job_prefix   (job_prefix),

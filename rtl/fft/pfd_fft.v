@@ -76,6 +76,7 @@ module pfd_fft (
   localparam integer AGE_W = 32;
   localparam integer WORD_W = 2 * SAMPLE_W;
   localparam integer ADDR_W = PFD_LOG2N - 2;
+  localparam integer SLOTS = 2;
 
   input wire clk;
   input wire rst_n;
@@ -111,7 +112,7 @@ module pfd_fft (
   output wire [IN_SHIFT_W-1:0] fft_rx_shift;
   output wire [AGE_W-1:0] fft_rx_age;
   output wire fft_rx_captured;
-  output wire fft_rx_beat;
+  output wire [SLOTS-1:0] fft_rx_beat;
   input wire sch_rx_stop;
   input wire sch_rx_stop_slot;
   input wire sch_fwd_start;
@@ -213,6 +214,7 @@ module pfd_fft (
   wire [     PORTS*PEAK_W-1:0] framer_peak;
   wire [      PORTS*AGE_W-1:0] framer_age;
   wire [            PORTS-1:0] framer_beat;
+  wire [            PORTS-1:0] framer_wait;
 
   pfd_fft_binder u_binder (
       .clk          (clk),
@@ -231,6 +233,7 @@ module pfd_fft (
       .done_peak    (framer_peak),
       .done_age     (framer_age),
       .capture_beat (framer_beat),
+      .start_wait   (framer_wait),
       .job_valid    (job_valid),
       .job_block    (job_block),
       .job_prefix   (job_prefix),
@@ -276,6 +279,7 @@ module pfd_fft (
           .done_peak    (framer_peak[port*PEAK_W+:PEAK_W]),
           .done_age     (framer_age[port*AGE_W+:AGE_W]),
           .capture_beat (framer_beat[port]),
+          .start_wait   (framer_wait[port]),
           .write_valid  (write_valid[port]),
           .write_slot   (write_slot[port]),
           .write_half   (write_half[port]),

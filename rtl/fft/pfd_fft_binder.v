@@ -15,6 +15,7 @@ module pfd_fft_binder (
     done_peak,
     done_age,
     capture_beat,
+    start_wait,
     job_valid,
     job_block,
     job_prefix,
@@ -39,6 +40,7 @@ module pfd_fft_binder (
   localparam integer STATUS_W = 4;
   localparam integer IN_SHIFT_W = 4;
   localparam integer JOBS = 2;
+  localparam integer SLOTS = 2;
   localparam integer AGE_W = 32;
   localparam [CODE_W-1:0] CODE_MALFORMED = 2'd1;
   localparam [CODE_W-1:0] CODE_MISSING = 2'd2;
@@ -59,6 +61,7 @@ module pfd_fft_binder (
   input wire [PORTS*PEAK_W-1:0] done_peak;
   input wire [PORTS*AGE_W-1:0] done_age;
   input wire [PORTS-1:0] capture_beat;
+  input wire [PORTS-1:0] start_wait;
   output wire [PORTS-1:0] job_valid;
   output wire [PORTS*PFD_BLOCK_W-1:0] job_block;
   output wire [PORTS*PREFIX_W-1:0] job_prefix;
@@ -71,7 +74,7 @@ module pfd_fft_binder (
   output reg [IN_SHIFT_W-1:0] rx_shift;
   output reg [AGE_W-1:0] rx_age;
   output reg rx_captured;
-  output reg rx_beat;
+  output reg [SLOTS-1:0] rx_beat;
 
   function [AGE_W-1:0] older;
     input [AGE_W-1:0] age;
@@ -102,16 +105,21 @@ module pfd_fft_binder (
   assign head_complete = entry_valid[head] && (entry_finished[head] == {PORTS{1'b1}});
 
   // a stop names a job by its slot, which no other unreported job holds
+  wire            stop_live;
   wire [JOBS-1:0] stop_entry;
   wire            stop_bind;
 
-  assign stop_entry[0] = stop_valid && entry_valid[0] && (entry_slot[0] == stop_slot);
-  assign stop_entry[1] = stop_valid && entry_valid[1] && (entry_slot[1] == stop_slot);
-  assign stop_bind     = stop_valid && bind_valid && (bind_slot == stop_slot);
+  // a stop in the report cycle of its slot's job is dropped, so that it can never reach a job
+  // announced on that slot in the same cycle or one taken into the list before the report
+  assign stop_live     = stop_valid && !(rx_done && (rx_slot == stop_slot));
+  assign stop_entry[0] = stop_live && entry_valid[0] && (entry_slot[0] == stop_slot);
+  assign stop_entry[1] = stop_live && entry_valid[1] && (entry_slot[1] == stop_slot);
+  assign stop_bind     = stop_live && bind_valid && (bind_slot == stop_slot);
 
   // each port serves the oldest job it has not finished
   wire [PORTS-1:0] serve_head;
   wire [PORTS-1:0] serve_second;
+  wire [PORTS-1:0] port_beat;
 
   genvar port;
   generate
@@ -136,6 +144,7 @@ module pfd_fft_binder (
       assign job_slot[port] = entry_slot_value;
       assign job_slot_free[port] = (slot_pending[entry_slot_value] == 2'd0) && !slot_shared;
       assign job_stop[port] = job_valid[port] && stop_entry[entry];
+      assign port_beat[port] = job_valid[port] && (capture_beat[port] || start_wait[port]);
     end
   endgenerate
 
@@ -260,20 +269,29 @@ module pfd_fft_binder (
     end
   end
 
-  // beats of the head job, three cycles late like a report, so none shows before the job ahead
-  // of it has been reported
-  reg head_beat;
-  reg report_beat;
+  // beats by the slot of the job served, two cycles late, so three after the port's handshake
+  reg     [SLOTS-1:0] slot_beat;
+  reg     [SLOTS-1:0] slot_beat_s1;
+  integer             slot_index;
+
+  always @* begin
+    slot_beat = {SLOTS{1'b0}};
+    for (port_index = 0; port_index < PORTS; port_index = port_index + 1) begin
+      for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
+        if (port_beat[port_index] && (job_slot[port_index] == slot_index[0])) begin
+          slot_beat[slot_index] = 1'b1;
+        end
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_beat   <= 1'b0;
-      report_beat <= 1'b0;
-      rx_beat     <= 1'b0;
+      slot_beat_s1 <= {SLOTS{1'b0}};
+      rx_beat      <= {SLOTS{1'b0}};
     end else begin
-      head_beat   <= |(capture_beat & serve_head);
-      report_beat <= head_beat;
-      rx_beat     <= report_beat;
+      slot_beat_s1 <= slot_beat;
+      rx_beat      <= slot_beat_s1;
     end
   end
 

@@ -19,6 +19,7 @@ module pfd_fft_framer (
     done_peak,
     done_age,
     capture_beat,
+    start_wait,
     write_valid,
     write_slot,
     write_half,
@@ -59,6 +60,7 @@ module pfd_fft_framer (
   output wire [PEAK_W-1:0] done_peak;
   output wire [AGE_W-1:0] done_age;
   output wire capture_beat;
+  output wire start_wait;
   output wire write_valid;
   output wire write_slot;
   output wire write_half;
@@ -123,6 +125,10 @@ module pfd_fft_framer (
   // beats held for another look: a newer number ends the job, a start beat ends a capture
   assign hold_beat = start_beat && (capturing || (enable && job_valid && (number_newer ||
       (number_match && !job_slot_free))));
+
+  // the job's start beat waits for its slot to be released
+  assign start_wait = s_tvalid && start_beat && !capturing && enable && job_valid &&
+      number_match && !job_slot_free;
 
   assign s_tready = !hold_beat;
   assign take_beat = s_tvalid && s_tready;
