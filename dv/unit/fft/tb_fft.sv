@@ -66,6 +66,7 @@ module tb_fft;
   wire         fft_rx_slot;
   wire  [ 3:0] fft_rx_code;
   wire  [ 3:0] fft_rx_shift;
+  wire  [ 1:0] fft_rx_beat;
   logic        sch_rx_stop;
   logic        sch_rx_stop_slot;
   logic        sch_fwd_start;
@@ -126,6 +127,7 @@ module tb_fft;
       .fft_rx_slot          (fft_rx_slot),
       .fft_rx_code          (fft_rx_code),
       .fft_rx_shift         (fft_rx_shift),
+      .fft_rx_beat          (fft_rx_beat),
       .sch_rx_stop          (sch_rx_stop),
       .sch_rx_stop_slot     (sch_rx_stop_slot),
       .sch_fwd_start        (sch_fwd_start),
@@ -319,6 +321,9 @@ module tb_fft;
     logic [3:0]  code;
     int          serial;
     bit          stop;
+    int          beat_cycles;
+    longint      first_start;
+    longint      first_beat;
   } job_t;
 
   typedef struct {
@@ -359,6 +364,8 @@ module tb_fft;
   int     jobs_stopped = 0;
   int     jobs_released = 0;
   int     stray_stops = 0;
+  int     report_stops = 0;
+  int     beat_lag_count        [5];
   bit     stray_stop_on = 1'b0;
   bit     binding = 1'b0;
 
@@ -410,11 +417,14 @@ module tb_fft;
     if (fault_kind != KindGood) job.mask[fault_port] = 1'b1;
     if (job.mask == 4'd0) job.mask[$urandom_range(3)] = 1'b1;
     job.prefix = $urandom_range(16, 128);
-    job.slot   = index % 2;
-    job.shift  = fwd_shift[anchor];
-    job.code   = CodeOk;
+    job.slot = index % 2;
+    job.shift = fwd_shift[anchor];
+    job.code = CodeOk;
     job.serial = 0;
-    job.stop   = 1'b0;
+    job.stop = 1'b0;
+    job.beat_cycles = 0;
+    job.first_start = -1;
+    job.first_beat = -1;
     for (int port = 0; port < Ports; port++) begin
       job.case_index[port] = group[$urandom_range(group.size()-1)];
       job.kind[port] = KindGood;
@@ -508,6 +518,11 @@ module tb_fft;
         sch_rx_stop_slot <= 1'bx;
       end
       void'(stop_queue.pop_front());
+    end else if (stray_stop_on && u_dut.u_binder.peak_valid && $urandom_range(3) == 0) begin
+      // timed from the report pipeline, so the stop comes in the cycle of the job's report
+      sch_rx_stop      <= 1'b1;
+      sch_rx_stop_slot <= u_dut.u_binder.peak_slot;
+      report_stops++;
     end else if (stray_stop_on && !binding && $urandom_range(99) < 2) begin
       slot_held = '{1'b0, 1'b0};
       foreach (expected_jobs[index]) slot_held[expected_jobs[index].slot] = 1'b1;
@@ -527,6 +542,35 @@ module tb_fft;
     job_t   job;
     start_t request;
     bit     stopped;
+    bit     beat_owner;
+    int     beat_lag;
+    // first handshake of a job's start beat on one of its ports
+    for (int port = 0; port < Ports; port++) begin
+      if (!rst_n || abort || !(tvalid[port] && tready[port])) continue;
+      foreach (expected_jobs[index]) begin
+        if (expected_jobs[index].first_start < 0 && expected_jobs[index].mask[port] &&
+            tuser[port] == start_tuser(
+                expected_jobs[index].number
+            )) begin
+          expected_jobs[index].first_start = longint'(cycle);
+        end
+      end
+    end
+    // beats by slot, each for the unreported job of its slot
+    for (int beat_slot = 0; beat_slot < 2; beat_slot++) begin
+      if (!rst_n || abort || !fft_rx_beat[beat_slot]) continue;
+      beat_owner = 1'b0;
+      foreach (expected_jobs[index]) begin
+        if (!beat_owner && expected_jobs[index].slot == beat_slot) begin
+          expected_jobs[index].beat_cycles++;
+          if (expected_jobs[index].first_beat < 0) begin
+            expected_jobs[index].first_beat = longint'(cycle);
+          end
+          beat_owner = 1'b1;
+        end
+      end
+      check(beat_owner, $sformatf("fft_rx_beat of slot %0d without an unreported job", beat_slot));
+    end
     if (rst_n && !abort && fft_rx_done) begin
       check(expected_jobs.size() > 0, "fft_rx_done without a waiting job");
       if (expected_jobs.size() > 0) begin
@@ -554,6 +598,21 @@ module tb_fft;
         end else begin
           check(fft_rx_code == job.code, $sformatf(
                 "block %h: code %0d, expected %0d", job.number, fft_rx_code, job.code));
+          // every port that captures a whole block marks each of its beats, the first one 3
+          // cycles after the port took it, or 4 when the port held it for the job ahead
+          check(job.code != CodeOk || job.beat_cycles >= job.prefix + 2 * Beats, $sformatf(
+                "block %h: %0d beat cycles, expected at least %0d",
+                job.number,
+                job.beat_cycles,
+                job.prefix + 2 * Beats
+                ));
+          if (job.code == CodeOk) begin
+            beat_lag = int'(job.first_beat - job.first_start);
+            check(job.first_start >= 0 && (beat_lag == 3 || beat_lag == 4), $sformatf(
+                  "block %h: first beat %0d cycles after the first start beat", job.number, beat_lag
+                  ));
+            if (beat_lag == 3 || beat_lag == 4) beat_lag_count[beat_lag]++;
+          end
         end
         last_report_cycle = longint'(cycle);
         if (stopped) begin
@@ -933,8 +992,12 @@ module tb_fft;
     run_stopped_jobs(16, 16'h0480);
     wait_idle(200000);
     stray_stop_on = 1'b0;
-    check(jobs_stopped >= 4 && stray_stops > 0, $sformatf(
-          "%0d jobs and %0d stray stops", jobs_stopped, stray_stops));
+    check(jobs_stopped >= 4 && stray_stops > 0 && report_stops > 0, $sformatf(
+          "%0d jobs, %0d stray stops and %0d stops in a report cycle",
+          jobs_stopped,
+          stray_stops,
+          report_stops
+          ));
     check(fwd_done > fwd_before, "no transform between the stopped jobs");
 
     // reset in mid-traffic, then clean jobs from the first cycle after it
@@ -955,6 +1018,9 @@ module tb_fft;
 
     $display("%0d checks, %0d errors, %0d forward and %0d inverse transforms, %0d stops", checks,
              errors, fwd_done, inv_done, jobs_stopped);
+    $display("first beat of a job %0d times 3 cycles and %0d times 4 cycles after its start beat",
+             beat_lag_count[3], beat_lag_count[4]);
+    check(beat_lag_count[3] > 0, "no job with a first beat 3 cycles after its start beat");
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
