@@ -283,13 +283,20 @@ unreported jobs name different slots, and ``pfd_sch`` drives a stop only in a cy
 ``sch_bind_valid`` and before it has seen the job's ``fft_rx_done``. A stop in or after the cycle of
 the job's report has no effect, and since a job is announced no earlier than two cycles after the
 report that frees its place in the list, a stop never reaches the job announced next on that slot.
-From the cycle after the stop, no framer writes a beat for the job. A framer that captures the job's block ends the
+A stop in the report cycle of its slot's job is dropped even if a later job on the slot were listed,
+and a stop in the cycle of a job's ``sch_bind_valid`` applies to that job. From the cycle after the
+stop, no framer writes a beat for the job. A framer that captures the job's block ends the
 capture and discards beats up to the next valid start beat, a framer that waits for the job's
 block finishes the job at once, and a framer that comes to the job later finishes it without
 looking at its port. The job is reported on ``fft_rx_done`` in announcement order, at most 8 cycles
 after the stop once every job ahead of it has been reported, with the code and age its ports left,
-which ``pfd_sch`` ignores. A stop that names no such job has no effect. ``fft_rx_beat`` drives the
-input watchdog of ``pfd_sch`` and may lag the port by up to 4 cycles.
+which ``pfd_sch`` ignores. A stop that names no such job has no effect.
+
+``fft_rx_beat`` drives the input watchdog of ``pfd_sch``. Its bit for a slot is high 3 cycles
+after a port takes a beat of a block that it captures for the slot's job. When the job's start
+beat has to wait for the slot, the bit stays high from 3 cycles after the port took that beat until
+the capture begins. A beat that queues behind a start beat which the port keeps for one more cycle,
+to finish the job ahead, shows after 4 cycles. Every beat of a job shows before the job's report.
 
 Beside each skid buffer, ``pfd_skid_age`` keeps the age of the beats it holds, counted from the
 port's handshake, so a framer knows how long ago the port accepted the beat it looks at. A framer
