@@ -173,7 +173,7 @@ module pfd_sch (
   input wire [SHIFT_W-1:0] fft_rx_shift;
   input wire [AGE_W-1:0] fft_rx_age;
   input wire fft_rx_captured;
-  input wire fft_rx_beat;
+  input wire [1:0] fft_rx_beat;
   output wire sch_rx_stop;
   output wire sch_rx_stop_slot;
   output wire sch_fwd_start;

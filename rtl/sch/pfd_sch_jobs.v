@@ -109,7 +109,7 @@ module pfd_sch_jobs (
   input wire [SHIFT_W-1:0] fft_rx_shift;
   input wire [CYCLES_W-1:0] fft_rx_age;
   input wire fft_rx_captured;
-  input wire fft_rx_beat;
+  input wire [1:0] fft_rx_beat;
   output reg sch_rx_stop;
   output reg sch_rx_stop_slot;
   output wire head_valid;
@@ -242,7 +242,8 @@ module pfd_sch_jobs (
   wire [ENTRY_W:0] watch_ptr = (est_distance <= fft_distance) ? est_ptr_q : fft_ptr_q;
   wire [ENTRY_W-1:0] watch_index = watch_ptr[ENTRY_W-1:0];
   wire watch_valid = (watch_ptr != tail_q);
-  wire watch_beat = (fft_rx_beat && (fft_ptr_q == watch_ptr)) || (est_beat && (est_ptr_q == watch_ptr));
+  wire watch_fft_beat = fft_rx_beat[sslot_q[watch_index]] && !fft_done_q[watch_index];
+  wire watch_beat = watch_fft_beat || (est_beat && (est_ptr_q == watch_ptr));
 
   reg [ENTRY_W:0] watch_prev_q;
   reg watch_prev_valid_q;
