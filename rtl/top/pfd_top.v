@@ -168,7 +168,7 @@ module pfd_top (
   wire [SHIFT_W-1:0] fft_rx_shift;
   wire [31:0] fft_rx_age;
   wire fft_rx_captured;
-  wire fft_rx_beat;
+  wire [1:0] fft_rx_beat;
   wire fft_fwd_idle;
   wire fft_fwd_valid;
   wire [BEAT_W-1:0] fft_fwd_addr;
