@@ -12,7 +12,7 @@ module pfd_sch_slots_fv (
     input logic ctl_abort_all,
     input logic [7:0] ctl_abort_tag,
     input logic [1:0] ctl_rx_timeout,
-    input logic fft_rx_beat,
+    input logic [1:0] fft_rx_beat,
     input logic [31:0] fft_rx_age,
     input logic fft_rx_captured,
     input logic fft_rx_done,
