@@ -259,7 +259,8 @@ module pfd_sch_slots_fv (
   assign retire_bound_now = retire_now && !taken_invalid[0];
 
   // pfd_sch_seq finishes and releases only the head job once its blocks are in, and it releases the
-  // sample slot once, no later than it finishes the job. pfd_fft reports only bound jobs.
+  // sample slot once, no later than it finishes the job. It finishes a job stopped in reception with
+  // the head code, and an aborted job with a failure code. pfd_fft reports only bound jobs.
   always @* begin
     if (rst_n) begin
       assume (!head_finish || (bound_count != '0 && head_ready && !finished[0] &&
