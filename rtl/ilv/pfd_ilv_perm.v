@@ -396,10 +396,12 @@ module pfd_ilv_perm (
   endgenerate
 
   // read data: one bus for the streams, one for the builder
+  reg [PFD_BANKS-1:0] build_read;
   always @* begin
     stream_word = bank_rdata[0+:WORD_W];
     build_rdata = bank_rdata[0+:WORD_W];
     build_perr  = 1'b0;
+    build_read  = {PFD_BANKS{1'b0}};
     for (b = 1; b < PFD_BANKS; b = b + 1) begin
       if (stream_ret_bank_q == b[BANK_W-1:0]) begin
         stream_word = bank_rdata[b*WORD_W+:WORD_W];
@@ -410,7 +412,8 @@ module pfd_ilv_perm (
     end
     for (b = 0; b < PFD_BANKS; b = b + 1) begin
       if (build_bank == b[BANK_W-1:0]) begin
-        build_perr = build_active && bank_perr[b];
+        build_perr    = build_active && bank_perr[b];
+        build_read[b] = build_active;
       end
     end
   end
@@ -433,6 +436,8 @@ module pfd_ilv_perm (
   assign perm_valid   = valid_q;
   assign perm_kind    = kind_q;
   assign perm_fail    = fail_q;
-  assign perr         = |bank_perr;
+  // a builder read with a parity error acts through the bank's flags alone, so it fails no job
+  // that does not name the bank
+  assign perr         = |(bank_perr & ~build_read);
 
 endmodule
