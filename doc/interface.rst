@@ -365,8 +365,10 @@ abort in the cycle a job is taken for        the job retires ABORTED
 binding
 abort answered within 16 cycles after a      the job retires ABORTED, either stopped in
 job's last input beat                        reception (word 3 and the CRC, pivot and
-                                             iteration fields zero) or after its first
-                                             iteration
+                                             iteration fields zero), or without being
+                                             processed when a job is processed ahead of
+                                             it (word 3 counted, the other fields zero),
+                                             or after its first iteration
 ABORT write while a packet of the aborted    the packet is completed, the job retires after
 job is on ``m_axis_bits``                    its last word
 abort of every queued job that processing    each aborted job retires ABORTED, its record

@@ -734,7 +734,9 @@ release decisions, and of two released in the same cycle the lower user goes fir
 ``sch_dec_drop`` drops every packet released with ``sch_rel_send`` high in an earlier cycle or in
 the same cycle whose header word has not yet been valid on ``m_axis_bits``, and frees its buffer
 at once. A packet whose header word is valid is completed. ``dec_bits_idle`` rises once the
-packet in flight, if any, has left.
+packet in flight, if any, has left. A header word enters the output FIFO only after the previous
+packet's words have left it, so a dropped packet never has a word there, at the cost of one idle
+cycle between packets on ``m_axis_bits``.
 
 pfd_sch
 ~~~~~~~
