@@ -1,5 +1,7 @@
   // reset, register, interrupt and parity tests, run with +ctl_test=NAME
 
+  localparam logic [11:0] AddrTimeout = 12'h018;
+  localparam logic [11:0] AddrWatchdog = 12'h01c;
   localparam logic [11:0] AddrDesc0 = 12'h020;
   localparam logic [11:0] AddrDesc1 = 12'h024;
   localparam logic [11:0] AddrPermData = 12'h054;
@@ -15,6 +17,9 @@
   localparam int CtlIrqPush = 1;
   localparam int CtlIrqTable = 2;
   localparam int CtlIrqParity = 3;
+  localparam int CtlIrqPivot = 4;
+  localparam int CtlIrqFailed = 6;
+  localparam logic [6:0] CtlIrqFixedBits = 7'h6f;
   localparam int CtlFirstEdge = 4;
   localparam int CtlDetectSlack = 16;
   localparam int CtlWaitLimit = 400000;
@@ -221,6 +226,8 @@
     read_expect(AddrStatus, 32'd0, 32'hffff_ffff, "STATUS after reset");
     read_expect(AddrIrqStatus, 32'd0, 32'hffff_ffff, "IRQ_STATUS after reset");
     read_expect(AddrIrqEnable, 32'd0, 32'hffff_ffff, "IRQ_ENABLE after reset");
+    read_expect(AddrTimeout, 32'd0, 32'hffff_ffff, "TIMEOUT after reset");
+    read_expect(AddrWatchdog, 32'd0, 32'hffff_ffff, "WATCHDOG after reset");
     for (int index = 0; index < 6; index++) begin
       read_expect(AddrDesc0 + 12'(4 * index), 32'd0, 32'hffff_ffff, $sformatf(
                   "DESC%0d after reset", index));
@@ -241,11 +248,12 @@
     check(irq === 1'b0, "irq high after reset");
   endtask
 
-  // irq against IRQ_STATUS and IRQ_ENABLE, two cycles after the last write
-  task automatic ctl_irq_expect(input logic [5:0] status, input logic [5:0] enable,
+  // irq against IRQ_STATUS and IRQ_ENABLE, two cycles after the last write; bit 4 depends on
+  // when a pass clamps, so it is compared only where a test reads it on purpose
+  task automatic ctl_irq_expect(input logic [6:0] status, input logic [6:0] enable,
                                 input string what);
     repeat (2) @(negedge clk);
-    read_expect(AddrIrqStatus, 32'(status), 32'h0000_003f, {"IRQ_STATUS ", what});
+    read_expect(AddrIrqStatus, 32'(status), 32'(CtlIrqFixedBits), {"IRQ_STATUS ", what});
     check(irq === |(status & enable), $sformatf(
           "%s: irq %b with IRQ_STATUS %h and IRQ_ENABLE %h", what, irq, status, enable));
   endtask
@@ -259,7 +267,7 @@
     int polls;
     bit pushed = 1'b0;
     while (ctl_line < register_lines && !pushed) begin
-      if (register_kind[ctl_line] == 8'd0) begin
+      if (register_kind[ctl_line] == LineWrite) begin
         write_expect(register_address[ctl_line], register_data[ctl_line], 4'hf, RespOkay);
         if (register_address[ctl_line] == AddrPush) begin
           pushes++;
@@ -267,6 +275,16 @@
           pushed = 1'b1;
           $display("%0d: job %0d pushed", cycle, pushes);
         end
+      end else if (register_kind[ctl_line] == LineWriteResponse) begin
+        write_expect(register_address[ctl_line], register_data[ctl_line], 4'hf,
+                     register_mask[ctl_line][1:0]);
+      end else if (register_kind[ctl_line] == LineRead) begin
+        read_expect(register_address[ctl_line], register_data[ctl_line], register_mask[ctl_line],
+                    $sformatf("register line %0d", ctl_line + 1));
+      end else if (register_kind[ctl_line] == LineDelay) begin
+        repeat (int'(register_data[ctl_line])) @(negedge clk);
+      end else if (register_kind[ctl_line] == LineSync) begin
+        $fatal(1, "regs.txt line %0d: the control tests play no sync lines", ctl_line + 1);
       end else begin
         polls = 0;
         do begin
@@ -328,21 +346,34 @@
           "job tag %02x: no record after %0d cycles", job_tag[job], CtlWaitLimit));
   endtask
 
-  // headers on m_axis_bits: the tag and cycle of each packet's first beat
+  // headers on m_axis_bits: the tag and cycle of each packet's first beat, and the tag and cycle
+  // in which each header word first became valid
   bit ctl_packet_open = 1'b0;
+  bit ctl_header_noted = 1'b0;
   int ctl_header_count = 0;
   int ctl_header_tag[$];
   int ctl_header_cycle[$];
+  int ctl_valid_tag[$];
+  int ctl_valid_cycle[$];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       ctl_packet_open <= 1'b0;
-    end else if (ctl_test != "" && m_axis_bits_tvalid && m_axis_bits_tready) begin
-      if (!ctl_packet_open) begin
-        ctl_header_tag.push_back(int'(m_axis_bits_tdata[7:0]));
-        ctl_header_cycle.push_back(cycle);
+      ctl_header_noted = 1'b0;
+    end else if (ctl_test != "") begin
+      if (m_axis_bits_tvalid && !ctl_packet_open && !ctl_header_noted) begin
+        ctl_valid_tag.push_back(int'(m_axis_bits_tdata[7:0]));
+        ctl_valid_cycle.push_back(cycle);
+        ctl_header_noted = 1'b1;
       end
-      ctl_packet_open <= !m_axis_bits_tlast;
+      if (m_axis_bits_tvalid && m_axis_bits_tready) begin
+        if (!ctl_packet_open) begin
+          ctl_header_tag.push_back(int'(m_axis_bits_tdata[7:0]));
+          ctl_header_cycle.push_back(cycle);
+          ctl_header_noted = 1'b0;
+        end
+        ctl_packet_open <= !m_axis_bits_tlast;
+      end
     end
   end
 
@@ -497,7 +528,7 @@
     read_expect(AddrStatus, 32'd0, 32'h0001_031f, "STATUS after the last record");
     read_expect(AddrPushCount, 32'd1, 32'hffff_ffff, "PUSH_COUNT after one push since reset");
     read_expect(AddrCntJobs, 32'd1, 32'hffff_ffff, "CNT_JOBS after one record since reset");
-    ctl_irq_expect(6'h01, 6'h01, "after the record");
+    ctl_irq_expect(7'h01, 7'h01, "after the record");
   endtask
 
   // register access types, push refusal, table write refusal and the interrupt
@@ -505,12 +536,16 @@
     logic [31:0] data;
     logic [31:0] entry;
     logic [31:0] other;
+    logic [31:0] cycles_first;
+    logic [31:0] cycles_largest;
     logic [1:0] response;
     logic [11:0] address;
-    logic [11:0] unmapped[8] = '{12'h018, 12'h01c, 12'h044, 12'h048, 12'h068, 12'h06c, 12'h090, 12'hffc};
-    logic [11:0] rw_address[11] = '{
+    logic [11:0] unmapped[8] = '{12'h044, 12'h048, 12'h068, 12'h06c, 12'h090, 12'h0a0, 12'h0fc, 12'hffc};
+    logic [11:0] rw_address[13] = '{
         AddrCtrl,
         AddrIrqEnable,
+        AddrTimeout,
+        AddrWatchdog,
         AddrDesc0,
         AddrDesc1,
         12'h028,
@@ -521,9 +556,11 @@
         AddrPermCtrl,
         AddrTrellisAddr
     };
-    logic [31:0] rw_mask[11] = '{
+    logic [31:0] rw_mask[13] = '{
         32'h0000_0001,
         32'h0000_007f,
+        32'hffff_ffff,
+        32'hffff_ffff,
         32'hffff_ffff,
         32'h0000_ff0f,
         32'h01ff_01ff,
@@ -551,7 +588,10 @@
     int j0 = 0;
     int j1 = 1;
     int waited;
+    int clamps;
     if (job_count != 17) $fatal(1, "the register test needs a case of 17 jobs");
+    clamps = int'(status_expected[PFD_STATUS_BEATS*j0+1][31:16]);
+    if (clamps == 0) $fatal(1, "the register test needs a first job whose pass clamps pivots");
 
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
@@ -562,7 +602,7 @@
     trellis_reset_table();
 
     // read-write registers: every field set, reserved bits zero, then cleared
-    for (int index = 0; index < 11; index++) begin
+    for (int index = 0; index < 13; index++) begin
       write_expect(rw_address[index], 32'hffff_ffff, 4'hf, RespOkay);
       read_expect(rw_address[index], rw_mask[index], 32'hffff_ffff, "read-write register set");
       write_expect(rw_address[index], 32'd0, 4'hf, RespOkay);
@@ -571,6 +611,10 @@
     check(irq === 1'b0, "irq high with IRQ_STATUS clear");
     write_expect(AddrCtrl, 32'd1, 4'hf, RespOkay);
     write_expect(AddrPivotFloor, 32'd64, 4'hf, RespOkay);
+
+    // the writable cycle register: any write clears it
+    write_expect(AddrCyclesMax, 32'hffff_ffff, 4'hf, RespOkay);
+    read_expect(AddrCyclesMax, 32'd0, 32'hffff_ffff, "CYCLES_MAX after a write with no record");
 
     // read-only registers ignore writes
     for (int index = 0; index < 11; index++) begin
@@ -597,10 +641,13 @@
     read_expect(AddrCtrl, 32'd1, 32'hffff_ffff, "CTRL after a partial write");
     write_expect(AddrIrqEnable, 32'h3f, 4'he, RespSlvErr);
     read_expect(AddrIrqEnable, 32'd0, 32'hffff_ffff, "IRQ_ENABLE after a partial write");
+    write_expect(AddrWatchdog, 32'h0000_2000, 4'h3, RespSlvErr);
+    read_expect(AddrWatchdog, 32'd0, 32'hffff_ffff, "WATCHDOG after a partial write");
     write_expect(AddrDesc0, 32'hffff_ffff, 4'h0, RespSlvErr);
     read_expect(AddrDesc0, 32'd0, 32'hffff_ffff, "DESC0 after a write without strobes");
     write_expect(AddrPush, 32'd1, 4'h7, RespSlvErr);
     read_expect(AddrPushCount, 32'd0, 32'hffff_ffff, "PUSH_COUNT after a partial write to PUSH");
+    read_expect(AddrCntRefused, 32'd0, 32'hffff_ffff, "CNT_REFUSED after a partial write to PUSH");
     for (int index = 0; index < 8; index++) begin
       write_expect(unmapped[index], 32'hffff_ffff, 4'hf, RespSlvErr);
       axil_read(unmapped[index], data, response);
@@ -621,32 +668,34 @@
     write_expect(AddrDesc1, 32'h0000_4000, 4'hf, RespOkay);
     write_expect(12'h028, 32'h0000_0051, 4'hf, RespOkay);
     write_expect(AddrPush, 32'd1, 4'hf, RespSlvErr);
-    ctl_irq_expect(6'h02, 6'h00, "after a push with no antenna");
+    ctl_irq_expect(7'h02, 7'h00, "after a push with no antenna");
     read_expect(AddrPushCount, 32'd0, 32'hffff_ffff, "PUSH_COUNT after a refused push");
+    read_expect(AddrCntRefused, 32'd1, 32'hffff_ffff, "CNT_REFUSED after a push with no antenna");
     read_expect(AddrStatus, 32'd0, 32'h0000_001f, "queue after a refused push");
     write_expect(AddrIrqEnable, 32'h01, 4'hf, RespOkay);
-    ctl_irq_expect(6'h02, 6'h01, "with only bit 0 enabled");
+    ctl_irq_expect(7'h02, 7'h01, "with only bit 0 enabled");
     write_expect(AddrIrqEnable, 32'h02, 4'hf, RespOkay);
-    ctl_irq_expect(6'h02, 6'h02, "with bit 1 enabled");
+    ctl_irq_expect(7'h02, 7'h02, "with bit 1 enabled");
     write_expect(AddrIrqStatus, 32'h01, 4'hf, RespOkay);
-    ctl_irq_expect(6'h02, 6'h02, "after a one written to a clear bit");
+    ctl_irq_expect(7'h02, 7'h02, "after a one written to a clear bit");
     write_expect(AddrIrqStatus, 32'h02, 4'hf, RespOkay);
-    ctl_irq_expect(6'h00, 6'h02, "after bit 1 was cleared");
+    ctl_irq_expect(7'h00, 7'h02, "after bit 1 was cleared");
 
     // a QPSK job queued: its trellis table refuses writes
     write_expect(AddrIrqEnable, 32'h04, 4'hf, RespOkay);
     ctl_play_job();
+    read_expect(AddrIrqStatus, 32'd0, 32'h0000_0010, "IRQ_STATUS bit 4 before any pass");
     write_expect(AddrTrellisAddr, 32'h0000_0010, 4'hf, RespOkay);
     axil_read(AddrTrellisData, entry, response);
     write_expect(AddrTrellisData, entry ^ 32'h0000_0010, 4'hf, RespSlvErr);
     read_expect(AddrTrellisData, entry, 32'hffff_ffff, "QPSK entry after a refused write");
-    ctl_irq_expect(6'h04, 6'h04, "after a table write refused for a queued job");
+    ctl_irq_expect(7'h04, 7'h04, "after a table write refused for a queued job");
     write_expect(AddrIrqStatus, 32'h04, 4'hf, RespOkay);
-    ctl_irq_expect(6'h00, 6'h04, "after bit 2 was cleared");
+    ctl_irq_expect(7'h00, 7'h04, "after bit 2 was cleared");
     write_expect(AddrTrellisAddr, 32'h0000_0011, 4'hf, RespOkay);
     write_expect(AddrTrellisData, other ^ 32'h0000_0010, 4'hf, RespOkay);
     write_expect(AddrTrellisData, other, 4'hf, RespOkay);
-    ctl_irq_expect(6'h00, 6'h04, "after writes to the table no job uses");
+    ctl_irq_expect(7'h00, 7'h04, "after writes to the table no job uses");
 
     // the same job active
     ctl_index_blocks();
@@ -660,15 +709,35 @@
     write_expect(AddrTrellisAddr, 32'h0000_0010, 4'hf, RespOkay);
     write_expect(AddrTrellisData, entry ^ 32'h0000_0010, 4'hf, RespSlvErr);
     read_expect(AddrTrellisData, entry, 32'hffff_ffff, "QPSK entry after a refused write");
-    ctl_irq_expect(6'h04, 6'h04, "after a table write refused for an active job");
+    ctl_irq_expect(7'h04, 7'h04, "after a table write refused for an active job");
     write_expect(AddrIrqStatus, 32'h04, 4'hf, RespOkay);
 
-    // its record: bit 0
+    // its record: bit 0, bit 4 from its clamped pivots, and no bit 6 for an OK or CRC record
     write_expect(AddrIrqEnable, 32'h01, 4'hf, RespOkay);
     ctl_wait_record(j0);
-    ctl_irq_expect(6'h01, 6'h01, "after the first record");
-    write_expect(AddrIrqStatus, 32'h01, 4'hf, RespOkay);
-    ctl_irq_expect(6'h00, 6'h01, "after bit 0 was cleared");
+    check(int'(record_words[j0][0][11:8]) <= PFD_ST_CRC, $sformatf(
+          "the first job's record has status %0d", record_words[j0][0][11:8]));
+    ctl_irq_expect(7'h01, 7'h01, "after the first record");
+    read_expect(AddrIrqStatus, 32'h11, 32'h0000_007f, $sformatf(
+                "IRQ_STATUS after a job whose last pass clamped %0d pivots", clamps));
+    write_expect(AddrIrqEnable, 32'h10, 4'hf, RespOkay);
+    repeat (2) @(negedge clk);
+    check(irq === 1'b1, "irq low with IRQ_STATUS bit 4 set and enabled");
+    write_expect(AddrIrqStatus, 32'h11, 4'hf, RespOkay);
+    ctl_irq_expect(7'h00, 7'h10, "after bits 0 and 4 were cleared");
+    read_expect(AddrIrqStatus, 32'd0, 32'h0000_007f, "IRQ_STATUS after bits 0 and 4 were cleared");
+    cycles_first = record_words[j0][3];
+    check(cycles_first != 32'd0, "the first job's record reports zero cycles");
+    read_expect(AddrCntJobs, 32'd1, 32'hffff_ffff, "CNT_JOBS after the first record");
+    read_expect(AddrCntFailed, 32'd0, 32'hffff_ffff, "CNT_FAILED after an OK or CRC record");
+    read_expect(AddrCntRefused, 32'd1, 32'hffff_ffff, "CNT_REFUSED after the first record");
+    read_expect(AddrCntPivot, 32'(clamps), 32'hffff_ffff, "CNT_PIVOT after the first record");
+    read_expect(AddrCyclesLast, cycles_first, 32'hffff_ffff, "CYCLES_LAST after the first record");
+    read_expect(AddrCyclesMax, cycles_first, 32'hffff_ffff, "CYCLES_MAX after the first record");
+    write_expect(AddrCyclesMax, 32'h0000_1234, 4'hf, RespOkay);
+    read_expect(AddrCyclesMax, 32'd0, 32'hffff_ffff, "CYCLES_MAX after a write");
+    read_expect(AddrCyclesLast, cycles_first, 32'hffff_ffff, "CYCLES_LAST after a write to CYCLES_MAX");
+    write_expect(AddrIrqEnable, 32'h01, 4'hf, RespOkay);
     write_expect(AddrTrellisData, entry ^ 32'h0000_0010, 4'hf, RespOkay);
     read_expect(AddrTrellisData, entry ^ 32'h0000_0010, 32'hffff_ffff,
                 "QPSK entry written after the job retired");
@@ -677,20 +746,45 @@
 
     // a full queue: J1 waits for its blocks and 15 INVALID jobs wait behind it
     write_expect(AddrIrqEnable, 32'h02, 4'hf, RespOkay);
+    write_expect(AddrIrqStatus, 32'h01, 4'hf, RespOkay);
     for (int job = j1; job < job_count; job++) ctl_play_job();
     read_expect(AddrStatus, 32'd16, 32'h0000_001f, "queue of 16 jobs");
-    ctl_irq_expect(6'h00, 6'h02, "with 16 jobs queued");
+    ctl_irq_expect(7'h00, 7'h02, "with 16 jobs queued");
     write_expect(AddrPush, 32'd1, 4'hf, RespSlvErr);
-    ctl_irq_expect(6'h02, 6'h02, "after a push to a full queue");
+    ctl_irq_expect(7'h02, 7'h02, "after a push to a full queue");
     read_expect(AddrPushCount, 32'(pushes), 32'hffff_ffff, "PUSH_COUNT after a refused push");
+    read_expect(AddrCntRefused, 32'd2, 32'hffff_ffff, "CNT_REFUSED after a push to a full queue");
     read_expect(AddrStatus, 32'd16, 32'h0000_001f, "queue after a refused push");
     write_expect(AddrIrqStatus, 32'h02, 4'hf, RespOkay);
-    ctl_irq_expect(6'h00, 6'h02, "after bit 1 was cleared");
+    ctl_irq_expect(7'h00, 7'h02, "after bit 1 was cleared");
+
+    // J1, then 15 INVALID records: bit 6 and CNT_FAILED, and word 3 zero in CYCLES_LAST
+    write_expect(AddrIrqEnable, 32'h40, 4'hf, RespOkay);
+    status_limit = j1 + 1;
     ctl_send_blocks(j1, 1'b1, 1'b1);
+    ctl_wait_record(j1);
+    repeat (QuietCycles) @(negedge clk);
+    check(records_got == j1 + 1, $sformatf("%0d records with the port held after the second",
+                                           records_got));
+    ctl_irq_expect(7'h01, 7'h40, "after the second record, with the INVALID records held");
+    status_limit = -1;
     ctl_wait_record(job_count - 1);
     repeat (QuietCycles) @(negedge clk);
     check(records_got == job_count, $sformatf(
           "%0d records for %0d jobs taken", records_got, job_count));
+    ctl_irq_expect(7'h41, 7'h40, "after the INVALID records");
+    cycles_largest = record_words[j1][3];
+    for (int job = j1 + 1; job < job_count; job++) begin
+      if (record_words[job][3] > cycles_largest) cycles_largest = record_words[job][3];
+    end
+    read_expect(AddrCntFailed, 32'(job_count - 2), 32'hffff_ffff, "CNT_FAILED after the INVALID records");
+    read_expect(AddrCntRefused, 32'd2, 32'hffff_ffff, "CNT_REFUSED at the end");
+    read_expect(AddrCyclesLast, record_words[job_count-1][3], 32'hffff_ffff,
+                "CYCLES_LAST after an INVALID record");
+    read_expect(AddrCyclesMax, cycles_largest, 32'hffff_ffff,
+                "CYCLES_MAX, the largest word 3 since it was written");
+    write_expect(AddrIrqStatus, 32'h7f, 4'hf, RespOkay);
+    ctl_irq_expect(7'h00, 7'h40, "after every bit was cleared");
     for (int index = 0; index < final_address.size(); index++) begin
       read_expect(final_address[index], final_value[index], 32'hffff_ffff, "counter at the end");
     end
@@ -796,10 +890,10 @@
                   ));
           end
         end
-        // bit 0 is set by the record
-        ctl_irq_expect(6'h09, 6'h08, $sformatf("after the parity error in the %s buffer", kind));
-        write_expect(AddrIrqStatus, 32'h09, 4'hf, RespOkay);
-        ctl_irq_expect(6'h00, 6'h08, "after bits 3 and 0 were cleared");
+        // bits 0 and 6 are set by the record
+        ctl_irq_expect(7'h49, 7'h08, $sformatf("after the parity error in the %s buffer", kind));
+        write_expect(AddrIrqStatus, 32'h49, 4'hf, RespOkay);
+        ctl_irq_expect(7'h00, 7'h08, "after bits 6, 3 and 0 were cleared");
       end else begin
         ctl_send_blocks(job, 1'b1, 1'b1);
         ctl_clean_record(job);
@@ -815,13 +909,17 @@
   localparam int CtlTableWords = 128;
   localparam logic [31:0] CtlRebuildIrqMask = 32'h0000_000f;
 
-  // a PARITY record, and only packets that the model would send
-  task automatic ctl_expect_parity(input int job);
+  // The record of a job that fails while it is processed, and only packets that the model would
+  // send. With exact fields the model's CRC, pivot and iteration fields stay compared, which holds
+  // when every user was decided before the failure.
+  task automatic ctl_expect_processed_failure(input int job, input int code, input bit exact_fields);
     int key;
     status_expected[PFD_STATUS_BEATS*job] =
-        (status_expected[PFD_STATUS_BEATS*job] & ~32'h0000_0f00) | 32'(PFD_ST_PARITY) << 8;
-    status_mask[PFD_STATUS_BEATS*job+1] = 32'h0000_00ff;
-    status_mask[PFD_STATUS_BEATS*job+2] = 32'd0;
+        (status_expected[PFD_STATUS_BEATS*job] & ~32'h0000_0f00) | 32'(code) << 8;
+    if (!exact_fields) begin
+      status_mask[PFD_STATUS_BEATS*job+1] = 32'h0000_00ff;
+      status_mask[PFD_STATUS_BEATS*job+2] = 32'd0;
+    end
     status_mask[PFD_STATUS_BEATS*job+3] = 32'd0;
     for (int user = 0; user < 8; user++) begin
       key = 8 * job_tag[job] + user;
@@ -833,6 +931,10 @@
     end
     job_packets_expected[job] = 0;
     job_inject[job] = "abort";
+  endtask
+
+  task automatic ctl_expect_parity(input int job);
+    ctl_expect_processed_failure(job, PFD_ST_PARITY, 1'b0);
   endtask
 
   // an INVALID record as the model writes one, and no packet

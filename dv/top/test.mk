@@ -22,7 +22,7 @@ TOP_TESTS := eight-users:top_eight_users_cap1 \
 	queue-lap:top_queue_lap \
 	perm-banks:top_perm_banks \
 	reset-ports:top_reset_ports \
-	registers-irq:top_registers \
+	registers-irq:top_ctl_registers \
 	parity:top_parity \
 	qam-mixed:top_qam_mixed \
 	qam-one-early:top_qam_one_early \
