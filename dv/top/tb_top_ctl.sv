@@ -305,6 +305,7 @@
   // the beats of each job's blocks in the vectors
   int ctl_block_first[Ports][MaxJobs];
   int ctl_block_count[Ports][MaxJobs];
+  int ctl_block_base[Ports];
 
   task automatic ctl_index_blocks();
     int job;
@@ -326,6 +327,7 @@
   task automatic ctl_send_blocks(input int job, input bit antennas, input bit estimates);
     for (int port = 0; port < Ports; port++) begin
       if ((port == EstPort) ? estimates : antennas) begin
+        ctl_block_base[port] = port_accepted[port] + port_beats[port].size();
         for (int index = 0; index < ctl_block_count[port][job]; index++) begin
           port_beats[port].push_back(port_file[port][ctl_block_first[port][job]+index]);
           port_owner[port].push_back(port_owner_file[port][ctl_block_first[port][job]+index]);
@@ -1142,6 +1144,678 @@
     #10;
   endtask
 
+  // abort and the watchdogs
+  localparam int CtlAbortBound = 12000;
+  localparam int CtlEightIterations = 70000;
+  localparam int CtlProcessingLimit = 8192;
+  localparam int CtlInputLimit = 300000;
+  localparam int CtlWatchdogStall = 40000;
+  localparam int CtlPassMargin = 32;
+  localparam logic [6:0] CtlRecordIrqs = 7'h41;
+
+  int ctl_abort_cycle = -1;
+
+  // passes since the front transform of the job being processed
+  int ctl_passes = 0;
+  int ctl_pass_positions = 0;
+  int ctl_pass_start = -1;
+  int ctl_front_tag = -1;
+  int ctl_pass_base = 0;
+
+`ifndef TB_TOP_NO_TAPS
+  always @(posedge clk) begin
+    if (rst_n && u_dut.sch_pass_valid) begin
+      if (u_dut.sch_pass_first) begin
+        ctl_passes++;
+        ctl_pass_positions = 0;
+        ctl_pass_start = cycle;
+      end
+      ctl_pass_positions++;
+    end
+    if (u_taps.current_tag != ctl_front_tag) begin
+      ctl_front_tag = u_taps.current_tag;
+      ctl_pass_base = ctl_passes;
+    end
+  end
+`endif
+
+  // passes the job has started, or -1 when it is not being processed or the taps are left out
+  function automatic int ctl_job_passes(input int job);
+`ifndef TB_TOP_NO_TAPS
+    if (ctl_front_tag == job_tag[job]) return ctl_passes - ctl_pass_base;
+`endif
+    return -1;
+  endfunction
+
+  function automatic bit ctl_invalid(input int job);
+    return int'(status_expected[PFD_STATUS_BEATS*job][11:8]) == PFD_ST_INVALID;
+  endfunction
+
+  // The record of a job that fails before it is processed: zero CRC, pivot and iteration fields,
+  // word 3 zero when the job bound nothing or its reception was stopped, and no packet.
+  task automatic ctl_expect_unprocessed(input int job, input int code, input bit zero_cycles);
+    int word = PFD_STATUS_BEATS * job;
+    int key;
+    status_expected[word] = (status_expected[word] & ~32'h0000_0f00) | 32'(code) << 8;
+    status_expected[word+1] = 32'(job_users[job] & 8'hff);
+    status_expected[word+2] = 32'd0;
+    status_expected[word+3] = 32'd0;
+    for (int index = 0; index < PFD_STATUS_BEATS; index++) status_mask[word+index] = 32'hffff_ffff;
+    if (!zero_cycles) status_mask[word+3] = 32'd0;
+    for (int user = 0; user < 8; user++) begin
+      key = 8 * job_tag[job] + user;
+      packet_start.delete(key);
+      aborted_start.delete(key);
+    end
+    job_packets_expected[job] = 0;
+    job_inject[job] = "abort";
+`ifndef TB_TOP_NO_TAPS
+    u_taps.job_taps[job] = 1'b0;
+`endif
+  endtask
+
+  // Words 1 and 2 of a job aborted in the given iteration. A user still iterating is decided once
+  // more in it and released there, and the clamps are those of that iteration's pass.
+  task automatic ctl_expect_abort_fields(input int job, input int iteration);
+    int word = PFD_STATUS_BEATS * job;
+    int key;
+    int released;
+    int last;
+    int pivots = 0;
+    logic [3:0] crc[1];
+    logic [3:0] clamps[PFD_N];
+    logic [7:0] crc_users = 8'd0;
+    logic [31:0] iterations_word = 32'd0;
+    string folder = $sformatf("%s/taps/job%02x", vector_dir, job_tag[job]);
+    for (int user = 0; user < 8; user++) begin
+      if (job_users[job][user]) begin
+        key = 8 * job_tag[job] + user;
+        released = aborted_start.exists(key) ? int'(packet_words[aborted_start[key]][15:12]) : iteration;
+        last = released < iteration ? released : iteration;
+        crc[0] = 4'bx;
+        $readmemh($sformatf("%s/iter%0d/user%0d/crc.hex", folder, last, user), crc);
+        check(!$isunknown(crc[0]), $sformatf(
+              "job tag %02x: no CRC result of user %0d in iteration %0d in the vectors", job_tag[job],
+              user, last));
+        crc_users[user] = crc[0][0];
+        iterations_word |= 32'(last) << (4 * user);
+      end
+    end
+    for (int position = 0; position < PFD_N; position++) clamps[position] = 4'bx;
+    $readmemh($sformatf("%s/iter%0d/clamps.hex", folder, iteration), clamps);
+    for (int position = 0; position < PFD_N; position++) begin
+      if (!$isunknown(clamps[position])) pivots += int'(clamps[position]);
+    end
+    check(!$isunknown(clamps[PFD_N-1]), $sformatf(
+          "job tag %02x: no clamps of iteration %0d in the vectors", job_tag[job], iteration));
+    if (pivots > 16'hffff) pivots = 16'hffff;
+    status_expected[word+1] = 32'(job_users[job] & 8'hff) | 32'(crc_users) << 8 | 32'(pivots) << 16;
+    status_expected[word+2] = iterations_word;
+    status_mask[word+1] = 32'hffff_ffff;
+    status_mask[word+2] = 32'hffff_ffff;
+    $display("%0d: job tag %02x aborted in iteration %0d: expected words 1 and 2 %h %h", cycle,
+             job_tag[job], iteration, status_expected[word+1], status_expected[word+2]);
+  endtask
+
+  // the fields when the abort met a pass start too closely to tell which iteration it ended
+  task automatic ctl_loose_fields(input int job);
+    status_mask[PFD_STATUS_BEATS*job+1] = 32'h0000_00ff;
+    status_mask[PFD_STATUS_BEATS*job+2] = 32'd0;
+    $display("%0d: job tag %02x: a pass started at the abort, so its CRC, pivot and iteration fields are not compared",
+             cycle, job_tag[job]);
+  endtask
+
+  // Writes ABORT. The jobs it names are marked before the write, so that a take in the cycles
+  // before the response is not given to one of them, and INVALID jobs are unmarked after it,
+  // because an abort leaves them alone.
+  task automatic ctl_abort(input logic [8:0] value);
+    for (int job = 0; job < pushes; job++) begin
+      if ((value[8] || job_tag[job] == int'(value[7:0])) && abort_cycle[job] < 0 && !ctl_invalid(job)) begin
+        abort_cycle[job] = cycle;
+      end
+    end
+    write_expect(AddrAbort, 32'(value), 4'hf, RespOkay);
+    ctl_abort_cycle = cycle;
+    for (int job = 0; job < pushes; job++) begin
+      if (ctl_invalid(job)) abort_cycle[job] = -1;
+    end
+    $display("%0d: ABORT %03h answered", cycle, value);
+  endtask
+
+  // an abort of a processed job in the iteration that the passes show, checked a little later
+  // against a pass that started just after it
+  task automatic ctl_abort_processed(input int job, input logic [8:0] value, input int iteration);
+    int passes;
+    ctl_abort(value);
+    passes = ctl_job_passes(job);
+    if (iteration > 0) ctl_expect_abort_fields(job, iteration);
+    repeat (CtlDetectSlack) @(negedge clk);
+    if (iteration > 0 && ctl_job_passes(job) != passes) ctl_loose_fields(job);
+  endtask
+
+  // headers of the job that became valid later than the slack after the given cycle
+  function automatic int ctl_started_after(input int job, input int after);
+    int late = 0;
+    for (int index = 0; index < ctl_valid_tag.size(); index++) begin
+      if (ctl_valid_tag[index] == job_tag[job] && ctl_valid_cycle[index] - after > CtlDetectSlack) begin
+        $display("job tag %02x: a packet header became valid at cycle %0d", job_tag[job],
+                 ctl_valid_cycle[index]);
+        late++;
+      end
+    end
+    return late;
+  endfunction
+
+  function automatic int ctl_headers_of(input int job);
+    int count = 0;
+    for (int index = 0; index < ctl_valid_tag.size(); index++) begin
+      if (ctl_valid_tag[index] == job_tag[job]) count++;
+    end
+    return count;
+  endfunction
+
+  // After the record of a job stopped while processed: no packet started after the failure, every
+  // started packet completed before the record, and with a bound, the retirement no more than
+  // 12,000 cycles after the failure plus the time its packet in flight took.
+  task automatic ctl_check_stopped(input int job, input int failure, input bit bounded,
+                                   input int passes, input string what);
+    int retire;
+    int flight_end = failure;
+    int late = ctl_started_after(job, failure);
+    check(late == 0, $sformatf(
+          "job tag %02x %s: %0d packets started more than %0d cycles after the failure at cycle %0d",
+          job_tag[job], what, late, CtlDetectSlack, failure));
+    check(job_packets_got[job] == ctl_headers_of(job), $sformatf(
+          "job tag %02x %s: %0d packet headers were valid and %0d packets completed", job_tag[job],
+          what, ctl_headers_of(job), job_packets_got[job]));
+    if (job_last_bits[job] >= 0) begin
+      check(job_last_bits[job] < status_first_valid[job], $sformatf(
+            "job tag %02x %s: record valid at cycle %0d, before the last packet word at cycle %0d",
+            job_tag[job], what, status_first_valid[job], job_last_bits[job]));
+      if (job_last_bits[job] > flight_end) flight_end = job_last_bits[job];
+    end
+    if (passes >= 0) begin
+      check(ctl_job_passes(job) == passes || ctl_front_tag != job_tag[job], $sformatf(
+            "job tag %02x %s: %0d passes at the record, %0d just after the failure", job_tag[job],
+            what, ctl_job_passes(job), passes));
+    end
+`ifndef TB_TOP_NO_TAPS
+    retire = job_retire_cycle[job];
+`else
+    retire = status_first_valid[job];
+`endif
+    $display(
+        "MEASURE job tag %02x %s: failure at cycle %0d, %0d packets, last packet word +%0d, retirement +%0d",
+        job_tag[job], what, failure, job_packets_got[job],
+        job_last_bits[job] >= 0 ? job_last_bits[job] - failure : -1, retire - failure);
+    if (bounded) begin
+      check(retire >= failure && retire - flight_end <= CtlAbortBound, $sformatf(
+            "job tag %02x %s: retired %0d cycles after the abort, %0d after its last packet word, bound %0d",
+            job_tag[job], what, retire - failure, retire - flight_end, CtlAbortBound));
+    end
+  endtask
+
+  task automatic ctl_wait_port_idle(input int port);
+    int waited = 0;
+    while ((port_beats[port].size() > 0 || in_valid[port]) && waited < CtlWaitLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(waited < CtlWaitLimit, $sformatf("input %0d not idle after %0d cycles", port, waited));
+  endtask
+
+  // until the port has taken the given number of beats of the block sent last on it
+  task automatic ctl_wait_beats(input int port, input int beats);
+    int waited = 0;
+    while (port_accepted[port] < ctl_block_base[port] + beats && waited < CtlWaitLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(waited < CtlWaitLimit, $sformatf("input %0d took %0d of the %0d beats awaited",
+                                           port, port_accepted[port] - ctl_block_base[port], beats));
+  endtask
+
+  // the rest of a stopped block is discarded without backpressure
+  task automatic ctl_check_discard(input int job);
+    int stalls[Ports];
+    int waited = 0;
+    repeat (CtlDetectSlack) @(negedge clk);
+    for (int port = 0; port < Ports; port++) stalls[port] = port_stalls[port];
+    while (!sources_idle() && waited < CtlWaitLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    for (int port = 0; port < Ports; port++) begin
+      check(port_beats[port].size() == 0 && port_stalls[port] == stalls[port], $sformatf(
+            "job tag %02x: input %0d held off the rest of the stopped block for %0d cycles, %0d beats left",
+            job_tag[job], port, port_stalls[port] - stalls[port], port_beats[port].size()));
+    end
+  endtask
+
+  task automatic ctl_wait_processing(input int job);
+    int waited = 0;
+`ifndef TB_TOP_NO_TAPS
+    while (u_taps.current_tag != job_tag[job] && waited < CtlWaitLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+`else
+    while (!block_end.exists(65536 * EstPort + job_number[job]) && waited < CtlWaitLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (500) @(negedge clk);
+`endif
+    check(waited < CtlWaitLimit, $sformatf("job tag %02x never began its front transform", job_tag[job]));
+  endtask
+
+  // until the given position of the given pass of the job
+  task automatic ctl_wait_pass(input int job, input int pass, input int positions);
+    int waited = 0;
+    ctl_wait_processing(job);
+`ifndef TB_TOP_NO_TAPS
+    while (!(ctl_job_passes(job) == pass && ctl_pass_positions >= positions) &&
+           ctl_job_passes(job) <= pass && waited < CtlWaitLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(ctl_job_passes(job) == pass && ctl_pass_positions >= positions &&
+          ctl_pass_positions < PFD_N, $sformatf(
+          "job tag %02x: abort meant for position %0d of pass %0d comes at position %0d of pass %0d",
+          job_tag[job], positions, pass, ctl_pass_positions, ctl_job_passes(job)));
+`else
+    repeat (pass * 7000) @(negedge clk);
+`endif
+  endtask
+
+  // IRQ_STATUS bits 0 and 6 after records, then both cleared
+  task automatic ctl_record_irq(input bit failed, input string what);
+    repeat (2) @(negedge clk);
+    read_expect(AddrIrqStatus, failed ? 32'h41 : 32'h01, 32'h0000_0041, {"IRQ_STATUS ", what});
+    check(irq === 1'b1, $sformatf("%s: irq low with IRQ_STATUS bit 0 set and enabled", what));
+    write_expect(AddrIrqStatus, 32'h41, 4'hf, RespOkay);
+  endtask
+
+  task automatic ctl_start(input logic [6:0] enable);
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    repeat (10) @(negedge clk);
+    ctl_quiet_checks = 1'b1;
+    ctl_release(16'(job_number[0] - 3), AddrCtrl, 32'd1, AddrCtrl, 32'd1);
+    write_expect(AddrIrqEnable, 32'(enable), 4'hf, RespOkay);
+    ctl_index_blocks();
+  endtask
+
+  // one record per job, and the counters and cycle registers against the records
+  task automatic ctl_records_end();
+    int failed = 0;
+    logic [31:0] largest = 32'd0;
+    repeat (QuietCycles) @(negedge clk);
+    check(records_got == job_count, $sformatf("%0d records for %0d jobs", records_got, job_count));
+    for (int job = 0; job < records_got; job++) begin
+      if (int'(record_words[job][0][11:8]) > PFD_ST_CRC) failed++;
+      if (record_words[job][3] > largest) largest = record_words[job][3];
+    end
+    read_expect(AddrCntJobs, 32'(job_count), 32'hffff_ffff, "CNT_JOBS at the end");
+    read_expect(AddrCntFailed, 32'(failed), 32'hffff_ffff, "CNT_FAILED at the end");
+    read_expect(AddrCntRefused, 32'd0, 32'hffff_ffff, "CNT_REFUSED at the end");
+    read_expect(AddrCyclesLast, record_words[job_count-1][3], 32'hffff_ffff, "CYCLES_LAST at the end");
+    read_expect(AddrCyclesMax, largest, 32'hffff_ffff, "CYCLES_MAX at the end");
+    read_expect(AddrStatus, 32'd0, 32'h0001_031f, "STATUS after the last record");
+    read_expect(AddrPushCount, 32'(pushes), 32'hffff_ffff, "PUSH_COUNT at the end");
+  endtask
+
+  // abort in every state a job passes through, each followed by clean jobs
+  task automatic ctl_abort_test();
+    int waited;
+    int passes;
+    int iteration;
+    int first;
+    logic [31:0] data;
+    logic [1:0] response;
+    if (job_count != 30) $fatal(1, "the abort test needs a case of 30 jobs");
+    for (int user = 0; user < 2; user++) begin
+      if (!aborted_start.exists(8 * job_tag[15] + user) ||
+          packet_words[aborted_start[8*job_tag[15]+user]][15:12] != 4'd1) begin
+        $fatal(1, "the abort test needs users 0 and 1 of job tag %02x released in iteration 1",
+               job_tag[15]);
+      end
+    end
+
+    // jobs that end before they are processed
+    ctl_expect_unprocessed(2, PFD_ST_ABORTED, 1'b1);
+    ctl_expect_unprocessed(3, PFD_ST_ABORTED, 1'b1);
+    ctl_expect_unprocessed(5, PFD_ST_ABORTED, 1'b1);
+    ctl_expect_unprocessed(7, PFD_ST_ABORTED, 1'b1);
+    ctl_expect_unprocessed(9, PFD_ST_ABORTED, 1'b0);
+    for (int job = 18; job <= 21; job++) ctl_expect_unprocessed(job, PFD_ST_ABORTED, 1'b1);
+    ctl_expect_unprocessed(24, PFD_ST_ABORTED, 1'b1);
+    ctl_expect_unprocessed(26, PFD_ST_ABORTED, 1'b1);
+    check(ctl_invalid(22) && ctl_invalid(28), "jobs 22 and 28 of the case must be INVALID");
+
+    ctl_start(CtlRecordIrqs);
+
+    // not yet taken: two bound jobs wait for their blocks ahead of it
+    ctl_play_job();
+    ctl_play_job();
+    ctl_play_job();
+    repeat (SettleCycles) @(negedge clk);
+    read_expect(AddrStatus, 32'd3, 32'h0000_001f, "queue with two bound jobs and one behind them");
+`ifndef TB_TOP_NO_TAPS
+    check(taken_jobs.size() == 2, $sformatf(
+          "%0d jobs taken, the third must wait behind two bound jobs", taken_jobs.size()));
+`endif
+    ctl_abort(9'(job_tag[2]));
+    repeat (SettleCycles) @(negedge clk);
+    check(records_got == 0, "a record left before the first job's blocks were sent");
+    ctl_send_blocks(0, 1'b1, 1'b1);
+    ctl_send_blocks(1, 1'b1, 1'b1);
+    ctl_clean_record(0);
+    ctl_clean_record(1);
+    ctl_wait_record(2);
+    ctl_record_irq(1'b1, "after a job aborted before it was taken");
+
+    // bound, and no block of it started
+    ctl_play_job();
+    repeat (SettleCycles) @(negedge clk);
+`ifndef TB_TOP_NO_TAPS
+    check(taken_jobs.size() == 3, $sformatf("%0d jobs taken, the fourth must be bound",
+                                            taken_jobs.size()));
+`endif
+    ctl_abort(9'(job_tag[3]));
+    ctl_wait_record(3);
+    ctl_record_irq(1'b1, "after a bound job aborted before its blocks");
+    ctl_play_job();
+    ctl_send_blocks(4, 1'b1, 1'b1);
+    ctl_clean_record(4);
+    ctl_record_irq(1'b0, "after a clean job");
+
+    // receiving: in mid-block on the antennas, with the estimates in
+    ctl_play_job();
+    ctl_send_blocks(5, 1'b0, 1'b1);
+    ctl_wait_port_idle(EstPort);
+    ctl_send_blocks(5, 1'b1, 1'b0);
+    ctl_wait_beats(0, 500);
+    ctl_abort(9'(job_tag[5]));
+    job_last_beat[5] = -1;
+    ctl_check_discard(5);
+    ctl_wait_record(5);
+    ctl_record_irq(1'b1, "after a job aborted in mid-block on the antennas");
+    ctl_play_job();
+    ctl_send_blocks(6, 1'b1, 1'b1);
+    ctl_clean_record(6);
+    ctl_record_irq(1'b0, "after a clean job");
+
+    // receiving: in mid-block on the estimates port, with the antennas in
+    ctl_play_job();
+    ctl_send_blocks(7, 1'b1, 1'b0);
+    for (int port = 0; port < EstPort; port++) ctl_wait_port_idle(port);
+    ctl_send_blocks(7, 1'b0, 1'b1);
+    ctl_wait_beats(EstPort, 10000);
+    ctl_abort(9'(job_tag[7]));
+    job_last_beat[7] = -1;
+    ctl_check_discard(7);
+    ctl_wait_record(7);
+    ctl_record_irq(1'b1, "after a job aborted in mid-block on the estimates port");
+
+    // reception ended, waiting behind a processed job whose packet m_axis_bits holds
+    ctl_play_job();
+    ctl_play_job();
+    force m_axis_bits_tready = 1'b0;
+    ctl_send_blocks(8, 1'b1, 1'b1);
+    ctl_send_blocks(9, 1'b1, 1'b1);
+    waited = 0;
+    while (!sources_idle() && waited < CtlWaitLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    waited = 0;
+    do begin
+      axil_read(AddrStatus, data, response);
+      waited++;
+    end while (data[9] !== 1'b0 && waited < PollLimit);
+    check(data[9] === 1'b0 && data[8] === 1'b1 && data[4:0] == 5'd2 && records_got == 8, $sformatf(
+          "STATUS %h with %0d records: two jobs queued, one processing, none receiving expected",
+          data, records_got));
+    ctl_abort(9'(job_tag[9]));
+    repeat (SettleCycles) @(negedge clk);
+    check(records_got == 8, "a record left while the job ahead held its packet");
+    release m_axis_bits_tready;
+    ctl_clean_record(8);
+    ctl_wait_record(9);
+    ctl_record_irq(1'b1, "after a job aborted while it waited for processing");
+    ctl_play_job();
+    ctl_send_blocks(10, 1'b1, 1'b1);
+    ctl_clean_record(10);
+    ctl_record_irq(1'b0, "after a clean job");
+
+    // processed, before its first pass
+    ctl_play_job();
+    ctl_send_blocks(11, 1'b1, 1'b1);
+    ctl_wait_processing(11);
+    repeat (300) @(negedge clk);
+`ifndef TB_TOP_NO_TAPS
+    check(ctl_job_passes(11) == 0, $sformatf(
+          "job tag %02x: %0d passes before the abort meant for its front transform", job_tag[11],
+          ctl_job_passes(11)));
+    iteration = 1;
+`else
+    iteration = 0;
+`endif
+    force m_axis_bits_tready = 1'b1;
+    ctl_abort_processed(11, 9'(job_tag[11]), iteration);
+    passes = ctl_job_passes(11);
+    first = ctl_abort_cycle;
+    ctl_wait_record(11);
+    release m_axis_bits_tready;
+    ctl_check_stopped(11, first, 1'b1, passes, "aborted before its first pass");
+    ctl_record_irq(1'b1, "after a job aborted before its first pass");
+    ctl_play_job();
+    ctl_send_blocks(12, 1'b1, 1'b1);
+    ctl_clean_record(12);
+    ctl_record_irq(1'b0, "after a clean job");
+
+    // processed, at position 300 of its second frequency pass
+    ctl_play_job();
+    ctl_send_blocks(13, 1'b1, 1'b1);
+    ctl_wait_pass(13, 2, 300);
+    iteration = ctl_job_passes(13);
+    force m_axis_bits_tready = 1'b1;
+    ctl_abort_processed(13, 9'(job_tag[13]), iteration);
+    passes = ctl_job_passes(13);
+    first = ctl_abort_cycle;
+    ctl_wait_record(13);
+    release m_axis_bits_tready;
+    ctl_check_stopped(13, first, 1'b1, passes, "aborted in its second frequency pass");
+    ctl_record_irq(1'b1, "after a job aborted in a frequency pass");
+    ctl_play_job();
+    ctl_send_blocks(14, 1'b1, 1'b1);
+    ctl_clean_record(14);
+    ctl_record_irq(1'b0, "after a clean job");
+
+    // processed, in its first decoder pass, with the packet of a released user on m_axis_bits
+    ctl_play_job();
+    force m_axis_bits_tready = 1'b1;
+    first = ctl_valid_tag.size();
+    ctl_send_blocks(15, 1'b1, 1'b1);
+    waited = 0;
+    while (ctl_headers_of(15) == 0 && waited < CtlWaitLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(ctl_headers_of(15) > 0, $sformatf("job tag %02x sent no packet", job_tag[15]));
+    iteration = ctl_job_passes(15);
+    ctl_abort_processed(15, 9'(job_tag[15]), iteration);
+    passes = ctl_job_passes(15);
+    first = ctl_abort_cycle;
+    ctl_wait_record(15);
+    release m_axis_bits_tready;
+    check(job_packets_got[15] >= 1, $sformatf(
+          "job tag %02x: the packet on m_axis_bits at the abort did not complete", job_tag[15]));
+    ctl_check_stopped(15, first, 1'b1, passes, "aborted in its decoder pass");
+    ctl_record_irq(1'b1, "after a job aborted in its decoder pass");
+    ctl_play_job();
+    ctl_send_blocks(16, 1'b1, 1'b1);
+    ctl_clean_record(16);
+    ctl_record_irq(1'b0, "after a clean job");
+
+    // every job, with one processed, one receiving, two bound, one not taken and one INVALID
+    ctl_play_job();
+    ctl_send_blocks(17, 1'b1, 1'b1);
+    ctl_play_job();
+    ctl_send_blocks(18, 1'b1, 1'b1);
+    for (int job = 19; job <= 22; job++) ctl_play_job();
+    ctl_wait_beats(EstPort, 12000);
+    if (ctl_pass_start >= 0 && cycle - ctl_pass_start < CtlPassMargin) begin
+      repeat (CtlPassMargin) @(negedge clk);
+    end
+    iteration = ctl_job_passes(17);
+`ifndef TB_TOP_NO_TAPS
+    check(iteration > 0, $sformatf("job tag %02x is not in its passes at the abort of every job",
+                                   job_tag[17]));
+`endif
+    force m_axis_bits_tready = 1'b1;
+    ctl_abort_processed(17, 9'h100, iteration);
+    passes = ctl_job_passes(17);
+    first = ctl_abort_cycle;
+    job_last_beat[18] = -1;
+    ctl_check_discard(18);
+    for (int job = 17; job <= 22; job++) ctl_wait_record(job);
+    release m_axis_bits_tready;
+    ctl_check_stopped(17, first, 1'b1, passes, "aborted with every job");
+    ctl_record_irq(1'b1, "after the abort of every job");
+
+    // the next block: 8 users, caps of 8, on time and bit-exact
+    ctl_play_job();
+    ctl_send_blocks(23, 1'b1, 1'b1);
+    ctl_clean_record(23);
+    $display("MEASURE job tag %02x after the abort of every job: status record +%0d after the last input beat",
+             job_tag[23], status_first_valid[23] - job_last_beat[23]);
+    check(job_last_beat[23] >= 0 && status_first_valid[23] - job_last_beat[23] <= CtlEightIterations,
+          $sformatf("job tag %02x: status record %0d cycles after the last input beat, target %0d",
+                    job_tag[23], status_first_valid[23] - job_last_beat[23], CtlEightIterations));
+    ctl_record_irq(1'b0, "after the clean job with caps of 8");
+
+    // a tag that two jobs carry: one bound, one not taken, and a bound job between them
+    ctl_play_job();
+    ctl_play_job();
+    ctl_play_job();
+    repeat (SettleCycles) @(negedge clk);
+`ifndef TB_TOP_NO_TAPS
+    check(taken_jobs.size() > 0 && taken_jobs[taken_jobs.size()-1] == 25, $sformatf(
+          "the last job taken is %0d, expected the bound job between the two of tag %02x",
+          taken_jobs.size() > 0 ? taken_jobs[taken_jobs.size()-1] : -1, job_tag[24]));
+`endif
+    ctl_abort(9'(job_tag[24]));
+    ctl_send_blocks(25, 1'b1, 1'b1);
+    ctl_wait_record(24);
+    ctl_clean_record(25);
+    ctl_wait_record(26);
+    ctl_record_irq(1'b1, "after two jobs of one tag were aborted");
+
+    // an INVALID job, a tag that no job carries, and a retired job whose record is held
+    ctl_play_job();
+    ctl_play_job();
+    ctl_abort(9'(job_tag[28]));
+    ctl_abort(9'h0ee);
+    status_limit = 27;
+    ctl_send_blocks(27, 1'b1, 1'b1);
+    waited = 0;
+`ifndef TB_TOP_NO_TAPS
+    while (job_retire_cycle[27] < 0 && waited < CtlWaitLimit) begin
+`else
+    while (!(job_packets_got[27] == job_packets_expected[27] && m_axis_status_tvalid) &&
+           waited < CtlWaitLimit) begin
+`endif
+      @(negedge clk);
+      waited++;
+    end
+    repeat (SettleCycles) @(negedge clk);
+    check(m_axis_status_tvalid === 1'b1 && records_got == 27, $sformatf(
+          "job tag %02x: record not held on m_axis_status after its retirement", job_tag[27]));
+    ctl_abort(9'(job_tag[27]));
+    repeat (SettleCycles) @(negedge clk);
+    status_limit = -1;
+    ctl_clean_record(27);
+    ctl_wait_record(28);
+    ctl_record_irq(1'b1, "after an INVALID record");
+    ctl_play_job();
+    ctl_send_blocks(29, 1'b1, 1'b1);
+    ctl_clean_record(29);
+    ctl_record_irq(1'b0, "after the last clean job");
+
+    ctl_records_end();
+  endtask
+
+  // the processing watchdog with m_axis_bits stalled, and a run in which nothing expires
+  task automatic ctl_watchdog_test();
+    int stalled_at;
+    int released_at;
+    int waited;
+    logic [31:0] data;
+    logic [1:0] response;
+    if (job_count != 5) $fatal(1, "the watchdog test needs a case of five jobs");
+    ctl_expect_processed_failure(0, PFD_ST_WATCHDOG, 1'b1);
+
+    ctl_start(CtlRecordIrqs);
+    write_expect(AddrWatchdog, 32'(CtlProcessingLimit), 4'hf, RespOkay);
+    read_expect(AddrWatchdog, 32'(CtlProcessingLimit), 32'hffff_ffff, "WATCHDOG after a write");
+
+    // both users decoded with the first packet held on m_axis_bits until long after the expiry
+    ctl_play_job();
+    force m_axis_bits_tready = 1'b0;
+    ctl_send_blocks(0, 1'b1, 1'b1);
+    waited = 0;
+    while (ctl_headers_of(0) == 0 && waited < CtlWaitLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(ctl_headers_of(0) == 1, $sformatf("job tag %02x: %0d packet headers at the stall",
+                                            job_tag[0], ctl_headers_of(0)));
+    stalled_at = cycle;
+    repeat (CtlWatchdogStall) @(negedge clk);
+`ifndef TB_TOP_NO_TAPS
+    check(job_retire_cycle[0] < 0, $sformatf(
+          "job tag %02x retired at cycle %0d with its packet in flight held", job_tag[0],
+          job_retire_cycle[0]));
+`endif
+    check(records_got == 0, "a record left with the packet in flight held");
+    read_expect(AddrStatus, 32'h0000_0101, 32'h0000_031f, "STATUS with the packet in flight held");
+    released_at = cycle;
+    release m_axis_bits_tready;
+    ctl_wait_record(0);
+    check(job_packets_got[0] == 1 && ctl_headers_of(0) == 1, $sformatf(
+          "job tag %02x: %0d packets started and %0d completed, only the one in flight may",
+          job_tag[0], ctl_headers_of(0), job_packets_got[0]));
+    check(job_last_bits[0] > released_at, $sformatf(
+          "job tag %02x: its packet completed at cycle %0d, before m_axis_bits resumed at %0d",
+          job_tag[0], job_last_bits[0], released_at));
+    ctl_check_stopped(0, stalled_at, 1'b0, -1, "stalled by m_axis_bits");
+`ifndef TB_TOP_NO_TAPS
+    check(job_retire_cycle[0] > job_last_bits[0], $sformatf(
+          "job tag %02x retired at cycle %0d, before its packet in flight left at cycle %0d",
+          job_tag[0], job_retire_cycle[0], job_last_bits[0]));
+`endif
+    ctl_record_irq(1'b1, "after the WATCHDOG record");
+    ctl_play_job();
+    ctl_send_blocks(1, 1'b1, 1'b1);
+    ctl_clean_record(1);
+    ctl_record_irq(1'b0, "after the job behind the WATCHDOG one");
+
+    // both watchdogs on and nothing expiring: jobs back to back, 8 users with caps of 8 first
+    write_expect(AddrTimeout, 32'(CtlInputLimit), 4'hf, RespOkay);
+    read_expect(AddrTimeout, 32'(CtlInputLimit), 32'hffff_ffff, "TIMEOUT after a write");
+    for (int job = 2; job < job_count; job++) begin
+      ctl_play_job();
+      ctl_send_blocks(job, 1'b1, 1'b1);
+    end
+    for (int job = 2; job < job_count; job++) ctl_clean_record(job);
+    ctl_record_irq(1'b0, "after jobs under both watchdogs");
+    read_expect(AddrWatchdog, 32'(CtlProcessingLimit), 32'hffff_ffff, "WATCHDOG at the end");
+
+    ctl_records_end();
+  endtask
+
   task automatic ctl_main();
     string name;
     ctl_index_blocks();
@@ -1150,6 +1824,8 @@
       "registers": ctl_register_test();
       "parity": ctl_parity_test();
       "perm-rebuild": ctl_perm_rebuild_test();
+      "abort": ctl_abort_test();
+      "watchdog": ctl_watchdog_test();
       default: $fatal(1, "no test %s", ctl_test);
     endcase
     check(packet_now.size() == 0, $sformatf("%0d words of an unfinished packet", packet_now.size()));

@@ -31,7 +31,9 @@ TOP_TESTS := eight-users:top_eight_users_cap1 \
 	qam-cap8:top_qam_cap8 \
 	qam-back-to-back:top_qam_back_to_back \
 	qam-zero-user:top_qam_zero_user \
-	perm-rebuild:top_perm_rebuild
+	perm-rebuild:top_perm_rebuild \
+	abort:top_ctl_abort \
+	watchdog:top_ctl_watchdog
 
 # extra testbench arguments per test; the targets are the requirements' cycle counts
 TOP_ARGS_unqueued-block := +unqueued_block
@@ -50,6 +52,8 @@ TOP_ARGS_reset-ports := +ctl_test=reset
 TOP_ARGS_registers-irq := +ctl_test=registers
 TOP_ARGS_parity := +ctl_test=parity +max_cycles=2000000
 TOP_ARGS_perm-rebuild := +ctl_test=perm-rebuild +max_cycles=2000000 +status_target=70000
+TOP_ARGS_abort := +ctl_test=abort +max_cycles=3000000
+TOP_ARGS_watchdog := +ctl_test=watchdog +max_cycles=1500000
 
 TOP_NAMES := $(foreach t,$(TOP_TESTS),$(word 1,$(subst :, ,$(t))))
 TESTS += $(foreach n,$(TOP_NAMES),top-$(n)-sim top-$(n)-verilator)
