@@ -1248,7 +1248,7 @@
     end
     check(!$isunknown(clamps[PFD_N-1]), $sformatf(
           "job tag %02x: no clamps of iteration %0d in the vectors", job_tag[job], iteration));
-    if (pivots > 16'hffff) pivots = 16'hffff;
+    if (pivots > 65535) pivots = 65535;
     status_expected[word+1] = 32'(job_users[job] & 8'hff) | 32'(crc_users) << 8 | 32'(pivots) << 16;
     status_expected[word+2] = iterations_word;
     status_mask[word+1] = 32'hffff_ffff;
