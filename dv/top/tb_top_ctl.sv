@@ -1151,9 +1151,12 @@
   localparam int CtlInputLimit = 300000;
   localparam int CtlWatchdogStall = 40000;
   localparam int CtlPassMargin = 32;
+  localparam int CtlPacketSlack = 8;
+  localparam int CtlLastBeatWindow = 16;
   localparam logic [6:0] CtlRecordIrqs = 7'h41;
 
   int ctl_abort_cycle = -1;
+  bit ctl_unprocessed[MaxJobs];
 
   // passes since the front transform of the job being processed
   int ctl_passes = 0;
@@ -1162,8 +1165,13 @@
   int ctl_front_tag = -1;
   int ctl_pass_base = 0;
 
+  int ctl_take_cycle = -1;
+  int ctl_abort_pulse = -1;
+
 `ifndef TB_TOP_NO_TAPS
   always @(posedge clk) begin
+    if (rst_n && u_dut.sch_job_take) ctl_take_cycle = cycle;
+    if (rst_n && u_dut.ctl_abort_valid) ctl_abort_pulse = cycle;
     if (rst_n && u_dut.sch_pass_valid) begin
       if (u_dut.sch_pass_first) begin
         ctl_passes++;
@@ -1209,15 +1217,23 @@
     end
     job_packets_expected[job] = 0;
     job_inject[job] = "abort";
+    ctl_unprocessed[job] = 1'b1;
+  endtask
+
+  // The taps give a front transform to the next job with taps, so a job that is never processed
+  // loses its own. This runs after the taps have read the jobs at time zero.
+  task automatic ctl_untap_unprocessed();
 `ifndef TB_TOP_NO_TAPS
-    u_taps.job_taps[job] = 1'b0;
+    for (int job = 0; job < job_count; job++) begin
+      if (ctl_unprocessed[job]) u_taps.job_taps[job] = 1'b0;
+    end
 `endif
   endtask
 
   // Words 1 and 2 of a job aborted in the given iteration. A user still iterating is decided once
   // more in it and released there, and the clamps are those of that iteration's pass.
-  task automatic ctl_expect_abort_fields(input int job, input int iteration);
-    int word = PFD_STATUS_BEATS * job;
+  task automatic ctl_abort_fields(input int job, input int iteration, output logic [31:0] word1,
+                                  output logic [31:0] word2);
     int key;
     int released;
     int last;
@@ -1225,8 +1241,8 @@
     logic [3:0] crc[1];
     logic [3:0] clamps[PFD_N];
     logic [7:0] crc_users = 8'd0;
-    logic [31:0] iterations_word = 32'd0;
     string folder = $sformatf("%s/taps/job%02x", vector_dir, job_tag[job]);
+    word2 = 32'd0;
     for (int user = 0; user < 8; user++) begin
       if (job_users[job][user]) begin
         key = 8 * job_tag[job] + user;
@@ -1238,7 +1254,7 @@
               "job tag %02x: no CRC result of user %0d in iteration %0d in the vectors", job_tag[job],
               user, last));
         crc_users[user] = crc[0][0];
-        iterations_word |= 32'(last) << (4 * user);
+        word2 |= 32'(last) << (4 * user);
       end
     end
     for (int position = 0; position < PFD_N; position++) clamps[position] = 4'bx;
@@ -1249,8 +1265,12 @@
     check(!$isunknown(clamps[PFD_N-1]), $sformatf(
           "job tag %02x: no clamps of iteration %0d in the vectors", job_tag[job], iteration));
     if (pivots > 65535) pivots = 65535;
-    status_expected[word+1] = 32'(job_users[job] & 8'hff) | 32'(crc_users) << 8 | 32'(pivots) << 16;
-    status_expected[word+2] = iterations_word;
+    word1 = 32'(job_users[job] & 8'hff) | 32'(crc_users) << 8 | 32'(pivots) << 16;
+  endtask
+
+  task automatic ctl_expect_abort_fields(input int job, input int iteration);
+    int word = PFD_STATUS_BEATS * job;
+    ctl_abort_fields(job, iteration, status_expected[word+1], status_expected[word+2]);
     status_mask[word+1] = 32'hffff_ffff;
     status_mask[word+2] = 32'hffff_ffff;
     $display("%0d: job tag %02x aborted in iteration %0d: expected words 1 and 2 %h %h", cycle,
@@ -1293,11 +1313,11 @@
     if (iteration > 0 && ctl_job_passes(job) != passes) ctl_loose_fields(job);
   endtask
 
-  // headers of the job that became valid later than the slack after the given cycle
+  // headers of the job that became valid more than 8 cycles after the given cycle
   function automatic int ctl_started_after(input int job, input int after);
     int late = 0;
     for (int index = 0; index < ctl_valid_tag.size(); index++) begin
-      if (ctl_valid_tag[index] == job_tag[job] && ctl_valid_cycle[index] - after > CtlDetectSlack) begin
+      if (ctl_valid_tag[index] == job_tag[job] && ctl_valid_cycle[index] - after > CtlPacketSlack) begin
         $display("job tag %02x: a packet header became valid at cycle %0d", job_tag[job],
                  ctl_valid_cycle[index]);
         late++;
@@ -1324,7 +1344,7 @@
     int late = ctl_started_after(job, failure);
     check(late == 0, $sformatf(
           "job tag %02x %s: %0d packets started more than %0d cycles after the failure at cycle %0d",
-          job_tag[job], what, late, CtlDetectSlack, failure));
+          job_tag[job], what, late, CtlPacketSlack, failure));
     check(job_packets_got[job] == ctl_headers_of(job), $sformatf(
           "job tag %02x %s: %0d packet headers were valid and %0d packets completed", job_tag[job],
           what, ctl_headers_of(job), job_packets_got[job]));
@@ -1395,7 +1415,7 @@
   task automatic ctl_wait_processing(input int job);
     int waited = 0;
 `ifndef TB_TOP_NO_TAPS
-    while (u_taps.current_tag != job_tag[job] && waited < CtlWaitLimit) begin
+    while (u_taps.current_tag != job_tag[job] && records_got <= job && waited < CtlWaitLimit) begin
       @(negedge clk);
       waited++;
     end
@@ -1406,7 +1426,8 @@
     end
     repeat (500) @(negedge clk);
 `endif
-    check(waited < CtlWaitLimit, $sformatf("job tag %02x never began its front transform", job_tag[job]));
+    check(waited < CtlWaitLimit && records_got <= job, $sformatf(
+          "job tag %02x: no front transform seen before its record", job_tag[job]));
   endtask
 
   // until the given position of the given pass of the job
@@ -1415,7 +1436,7 @@
     ctl_wait_processing(job);
 `ifndef TB_TOP_NO_TAPS
     while (!(ctl_job_passes(job) == pass && ctl_pass_positions >= positions) &&
-           ctl_job_passes(job) <= pass && waited < CtlWaitLimit) begin
+           ctl_job_passes(job) <= pass && records_got <= job && waited < CtlWaitLimit) begin
       @(negedge clk);
       waited++;
     end
@@ -1444,6 +1465,7 @@
     ctl_release(16'(job_number[0] - 3), AddrCtrl, 32'd1, AddrCtrl, 32'd1);
     write_expect(AddrIrqEnable, 32'(enable), 4'hf, RespOkay);
     ctl_index_blocks();
+    ctl_untap_unprocessed();
   endtask
 
   // one record per job, and the counters and cycle registers against the records
@@ -1465,33 +1487,93 @@
     read_expect(AddrPushCount, 32'(pushes), 32'hffff_ffff, "PUSH_COUNT at the end");
   endtask
 
+  // index of a job by its tag, for tags that one job carries
+  function automatic int ctl_job(input int tag);
+    if (!job_of_tag.exists(tag)) $fatal(1, "the case has no job of tag %02x", tag);
+    return job_of_tag[tag];
+  endfunction
+
+  // the aborted job of a scenario: its record, its stop and the interrupt
+  task automatic ctl_finish_processed(input int job, input int passes, input string what);
+    int failure = ctl_abort_cycle;
+    ctl_wait_record(job);
+    release m_axis_bits_tready;
+    ctl_check_stopped(job, failure, 1'b1, passes, what);
+    ctl_record_irq(1'b1, {"after a job ", what});
+  endtask
+
+  // a clean job: pushed, its blocks sent, its record and packets as the model's
+  task automatic ctl_clean_job(input int job, input string what);
+    ctl_play_job();
+    ctl_send_blocks(job, 1'b1, 1'b1);
+    ctl_clean_record(job);
+    ctl_record_irq(1'b0, {"after ", what});
+  endtask
+
   // abort in every state a job passes through, each followed by clean jobs
   task automatic ctl_abort_test();
     int waited;
     int passes;
     int iteration;
-    int first;
+    int job;
+    int answer;
     logic [31:0] data;
+    logic [31:0] word1;
+    logic [31:0] word2;
     logic [1:0] response;
-    if (job_count != 30) $fatal(1, "the abort test needs a case of 30 jobs");
+    int first_clean = ctl_job(8'h10);
+    int second_clean = ctl_job(8'h11);
+    int untaken = ctl_job(8'h12);
+    int bound = ctl_job(8'h13);
+    int take_sweep = ctl_job(8'h60);
+    int invalid_sweep = ctl_job(8'h68);
+    int after_sweeps = ctl_job(8'h14);
+    int in_antennas = ctl_job(8'h15);
+    int two_antennas = ctl_job(8'h16);
+    int in_estimates = ctl_job(8'h17);
+    int other_slot = ctl_job(8'h44);
+    int held = ctl_job(8'h18);
+    int waiting = ctl_job(8'h19);
+    int long_prefix = ctl_job(8'h1a);
+    int last_beat = ctl_job(8'h45);
+    int after_last_beat = ctl_job(8'h46);
+    int front = ctl_job(8'h1b);
+    int pass = ctl_job(8'h1d);
+    int decoding = ctl_job(8'h1f);
+    int every = ctl_job(8'h21);
+    int on_time = ctl_job(8'h27);
+    int shared = ctl_job(8'h28) - 1;
+    int retired = ctl_job(8'h29);
+    int invalid = ctl_job(8'h2a);
+    int last = ctl_job(8'h2b);
+    if (job_count != 43) $fatal(1, "the abort test needs a case of 43 jobs");
     for (int user = 0; user < 2; user++) begin
-      if (!aborted_start.exists(8 * job_tag[15] + user) ||
-          packet_words[aborted_start[8*job_tag[15]+user]][15:12] != 4'd1) begin
+      if (!aborted_start.exists(8 * job_tag[decoding] + user) ||
+          packet_words[aborted_start[8*job_tag[decoding]+user]][15:12] != 4'd1) begin
         $fatal(1, "the abort test needs users 0 and 1 of job tag %02x released in iteration 1",
-               job_tag[15]);
+               job_tag[decoding]);
       end
     end
 
     // jobs that end before they are processed
-    ctl_expect_unprocessed(2, PFD_ST_ABORTED, 1'b1);
-    ctl_expect_unprocessed(3, PFD_ST_ABORTED, 1'b1);
-    ctl_expect_unprocessed(5, PFD_ST_ABORTED, 1'b1);
-    ctl_expect_unprocessed(7, PFD_ST_ABORTED, 1'b1);
-    ctl_expect_unprocessed(9, PFD_ST_ABORTED, 1'b0);
-    for (int job = 18; job <= 21; job++) ctl_expect_unprocessed(job, PFD_ST_ABORTED, 1'b1);
-    ctl_expect_unprocessed(24, PFD_ST_ABORTED, 1'b1);
-    ctl_expect_unprocessed(26, PFD_ST_ABORTED, 1'b1);
-    check(ctl_invalid(22) && ctl_invalid(28), "jobs 22 and 28 of the case must be INVALID");
+    ctl_expect_unprocessed(untaken, PFD_ST_ABORTED, 1'b1);
+    ctl_expect_unprocessed(bound, PFD_ST_ABORTED, 1'b1);
+    for (int index = 0; index < 6; index++) begin
+      ctl_expect_unprocessed(take_sweep + index, PFD_ST_ABORTED, 1'b1);
+    end
+    ctl_expect_unprocessed(in_antennas, PFD_ST_ABORTED, 1'b1);
+    ctl_expect_unprocessed(in_estimates, PFD_ST_ABORTED, 1'b1);
+    ctl_expect_unprocessed(waiting, PFD_ST_ABORTED, 1'b0);
+    for (int index = 1; index <= 4; index++) ctl_expect_unprocessed(every + index, PFD_ST_ABORTED, 1'b1);
+    ctl_expect_unprocessed(shared, PFD_ST_ABORTED, 1'b1);
+    ctl_expect_unprocessed(shared + 2, PFD_ST_ABORTED, 1'b1);
+    for (int index = 0; index < 4; index++) begin
+      check(ctl_invalid(invalid_sweep + index), "the jobs of the INVALID sweep must be INVALID");
+    end
+    check(ctl_invalid(every + 5) && ctl_invalid(invalid), "jobs of the case must be INVALID");
+
+    // the job aborted at its last input beat is either stopped in reception or processed once
+    ctl_expect_processed_failure(last_beat, PFD_ST_ABORTED, 1'b0);
 
     ctl_start(CtlRecordIrqs);
 
@@ -1505,14 +1587,14 @@
     check(taken_jobs.size() == 2, $sformatf(
           "%0d jobs taken, the third must wait behind two bound jobs", taken_jobs.size()));
 `endif
-    ctl_abort(9'(job_tag[2]));
+    ctl_abort(9'(job_tag[untaken]));
     repeat (SettleCycles) @(negedge clk);
     check(records_got == 0, "a record left before the first job's blocks were sent");
-    ctl_send_blocks(0, 1'b1, 1'b1);
-    ctl_send_blocks(1, 1'b1, 1'b1);
-    ctl_clean_record(0);
-    ctl_clean_record(1);
-    ctl_wait_record(2);
+    ctl_send_blocks(first_clean, 1'b1, 1'b1);
+    ctl_send_blocks(second_clean, 1'b1, 1'b1);
+    ctl_clean_record(first_clean);
+    ctl_clean_record(second_clean);
+    ctl_wait_record(untaken);
     ctl_record_irq(1'b1, "after a job aborted before it was taken");
 
     // bound, and no block of it started
@@ -1522,48 +1604,75 @@
     check(taken_jobs.size() == 3, $sformatf("%0d jobs taken, the fourth must be bound",
                                             taken_jobs.size()));
 `endif
-    ctl_abort(9'(job_tag[3]));
-    ctl_wait_record(3);
+    ctl_abort(9'(job_tag[bound]));
+    ctl_wait_record(bound);
     ctl_record_irq(1'b1, "after a bound job aborted before its blocks");
-    ctl_play_job();
-    ctl_send_blocks(4, 1'b1, 1'b1);
-    ctl_clean_record(4);
-    ctl_record_irq(1'b0, "after a clean job");
+
+    // Aborts answered 0 to 5 cycles after a push is answered, so that one of them meets the take
+    // of the job, and the same with abort of every job and an INVALID job.
+    for (int index = 0; index < 6; index++) begin
+      job = take_sweep + index;
+      ctl_play_job();
+      repeat (index) @(negedge clk);
+      write_expect(AddrAbort, 32'(job_tag[job]), 4'hf, RespOkay);
+      $display("%0d: job tag %02x: abort pulse at cycle %0d, last take at cycle %0d", cycle,
+               job_tag[job], ctl_abort_pulse, ctl_take_cycle);
+      ctl_wait_record(job);
+    end
+    for (int index = 0; index < 4; index++) begin
+      job = invalid_sweep + index;
+      ctl_play_job();
+      repeat (index) @(negedge clk);
+      ctl_abort(9'h100);
+      $display("%0d: INVALID job tag %02x: abort pulse at cycle %0d, last take at cycle %0d",
+               cycle, job_tag[job], ctl_abort_pulse, ctl_take_cycle);
+      ctl_wait_record(job);
+    end
+    ctl_record_irq(1'b1, "after the aborts at the take");
+    ctl_clean_job(after_sweeps, "the job after the aborts at the take");
 
     // receiving: in mid-block on the antennas, with the estimates in
     ctl_play_job();
-    ctl_send_blocks(5, 1'b0, 1'b1);
+    ctl_send_blocks(in_antennas, 1'b0, 1'b1);
     ctl_wait_port_idle(EstPort);
-    ctl_send_blocks(5, 1'b1, 1'b0);
+    ctl_send_blocks(in_antennas, 1'b1, 1'b0);
     ctl_wait_beats(0, 500);
-    ctl_abort(9'(job_tag[5]));
-    job_last_beat[5] = -1;
-    ctl_check_discard(5);
-    ctl_wait_record(5);
+    ctl_abort(9'(job_tag[in_antennas]));
+    job_last_beat[in_antennas] = -1;
+    ctl_check_discard(in_antennas);
+    ctl_wait_record(in_antennas);
     ctl_record_irq(1'b1, "after a job aborted in mid-block on the antennas");
-    ctl_play_job();
-    ctl_send_blocks(6, 1'b1, 1'b1);
-    ctl_clean_record(6);
-    ctl_record_irq(1'b0, "after a clean job");
+    ctl_clean_job(two_antennas, "a clean job on two antennas");
 
-    // receiving: in mid-block on the estimates port, with the antennas in
+    // Receiving: in mid-block on the estimates port, with the antennas in. The two jobs behind it
+    // are bound, the second on its sample slot, which the stop must leave alone.
     ctl_play_job();
-    ctl_send_blocks(7, 1'b1, 1'b0);
+    ctl_send_blocks(in_estimates, 1'b1, 1'b0);
     for (int port = 0; port < EstPort; port++) ctl_wait_port_idle(port);
-    ctl_send_blocks(7, 1'b0, 1'b1);
+    ctl_play_job();
+    ctl_play_job();
+    repeat (SettleCycles) @(negedge clk);
+`ifndef TB_TOP_NO_TAPS
+    check(taken_jobs.size() > 0 && taken_jobs[taken_jobs.size()-1] == held, $sformatf(
+          "job tag %02x not taken while the estimates of job tag %02x are awaited", job_tag[held],
+          job_tag[in_estimates]));
+`endif
+    ctl_send_blocks(in_estimates, 1'b0, 1'b1);
     ctl_wait_beats(EstPort, 10000);
-    ctl_abort(9'(job_tag[7]));
-    job_last_beat[7] = -1;
-    ctl_check_discard(7);
-    ctl_wait_record(7);
+    ctl_abort(9'(job_tag[in_estimates]));
+    job_last_beat[in_estimates] = -1;
+    ctl_check_discard(in_estimates);
+    ctl_wait_record(in_estimates);
     ctl_record_irq(1'b1, "after a job aborted in mid-block on the estimates port");
+    ctl_send_blocks(other_slot, 1'b1, 1'b1);
+    ctl_clean_record(other_slot);
+    ctl_record_irq(1'b0, "after the clean job behind the one aborted in its estimates");
 
     // reception ended, waiting behind a processed job whose packet m_axis_bits holds
     ctl_play_job();
-    ctl_play_job();
     force m_axis_bits_tready = 1'b0;
-    ctl_send_blocks(8, 1'b1, 1'b1);
-    ctl_send_blocks(9, 1'b1, 1'b1);
+    ctl_send_blocks(held, 1'b1, 1'b1);
+    ctl_send_blocks(waiting, 1'b1, 1'b1);
     waited = 0;
     while (!sources_idle() && waited < CtlWaitLimit) begin
       @(negedge clk);
@@ -1574,126 +1683,146 @@
       axil_read(AddrStatus, data, response);
       waited++;
     end while (data[9] !== 1'b0 && waited < PollLimit);
-    check(data[9] === 1'b0 && data[8] === 1'b1 && data[4:0] == 5'd2 && records_got == 8, $sformatf(
+    repeat (1000) @(negedge clk);
+    axil_read(AddrStatus, data, response);
+    check(data[9] === 1'b0 && data[8] === 1'b1 && data[4:0] == 5'd2 && records_got == held, $sformatf(
           "STATUS %h with %0d records: two jobs queued, one processing, none receiving expected",
           data, records_got));
-    ctl_abort(9'(job_tag[9]));
+    ctl_abort(9'(job_tag[waiting]));
     repeat (SettleCycles) @(negedge clk);
-    check(records_got == 8, "a record left while the job ahead held its packet");
+    check(records_got == held, "a record left while the job ahead held its packet");
     release m_axis_bits_tready;
-    ctl_clean_record(8);
-    ctl_wait_record(9);
+    ctl_clean_record(held);
+    ctl_wait_record(waiting);
     ctl_record_irq(1'b1, "after a job aborted while it waited for processing");
+    ctl_clean_job(long_prefix, "a clean job with a prefix of 128");
+
+    // answered within 16 cycles of the job's last input beat: stopped in reception, or processed
+    // for one iteration without a packet
     ctl_play_job();
-    ctl_send_blocks(10, 1'b1, 1'b1);
-    ctl_clean_record(10);
-    ctl_record_irq(1'b0, "after a clean job");
+    ctl_send_blocks(last_beat, 1'b1, 1'b0);
+    for (int port = 0; port < EstPort; port++) ctl_wait_port_idle(port);
+    ctl_send_blocks(last_beat, 1'b0, 1'b1);
+    ctl_wait_beats(EstPort, EstBeats);
+    ctl_abort(9'(job_tag[last_beat]));
+    answer = ctl_abort_cycle - job_last_beat[last_beat];
+    check(answer <= CtlLastBeatWindow, $sformatf(
+          "job tag %02x: abort answered %0d cycles after the last input beat, meant within %0d",
+          job_tag[last_beat], answer, CtlLastBeatWindow));
+`ifndef TB_TOP_NO_TAPS
+    waited = 0;
+    while (job_retire_cycle[last_beat] < 0 && waited < CtlWaitLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (job_retire_value[last_beat] == 0) begin
+      job_last_beat[last_beat] = -1;
+      u_taps.job_taps[last_beat] = 1'b0;
+    end
+`endif
+    ctl_wait_record(last_beat);
+    ctl_abort_fields(last_beat, 1, word1, word2);
+    if (record_words[last_beat][3] == 32'd0) begin
+      check(record_words[last_beat][1] == 32'(job_users[last_beat]) &&
+            record_words[last_beat][2] == 32'd0, $sformatf(
+            "job tag %02x stopped in reception %0d cycles after its last input beat: words 1 and 2 %h %h, expected %h 0",
+            job_tag[last_beat], answer, record_words[last_beat][1], record_words[last_beat][2],
+            job_users[last_beat]));
+    end else begin
+      check(record_words[last_beat][1] == word1 && record_words[last_beat][2] == word2, $sformatf(
+            "job tag %02x processed after an abort %0d cycles after its last input beat: words 1 and 2 %h %h, expected %h %h",
+            job_tag[last_beat], answer, record_words[last_beat][1], record_words[last_beat][2],
+            word1, word2));
+    end
+    check(ctl_headers_of(last_beat) == 0, $sformatf(
+          "job tag %02x sent a packet after an abort before any decision", job_tag[last_beat]));
+    $display("MEASURE job tag %02x: abort answered %0d cycles after the last input beat, record %h %h %h",
+             job_tag[last_beat], answer, record_words[last_beat][1], record_words[last_beat][2],
+             record_words[last_beat][3]);
+    ctl_record_irq(1'b1, "after a job aborted at its last input beat");
+    ctl_clean_job(after_last_beat, "the job after the one aborted at its last input beat");
 
     // processed, before its first pass
     ctl_play_job();
-    ctl_send_blocks(11, 1'b1, 1'b1);
-    ctl_wait_processing(11);
+    ctl_send_blocks(front, 1'b1, 1'b1);
+    ctl_wait_processing(front);
     repeat (300) @(negedge clk);
 `ifndef TB_TOP_NO_TAPS
-    check(ctl_job_passes(11) == 0, $sformatf(
-          "job tag %02x: %0d passes before the abort meant for its front transform", job_tag[11],
-          ctl_job_passes(11)));
+    check(ctl_job_passes(front) == 0, $sformatf(
+          "job tag %02x: %0d passes before the abort meant for its front transform", job_tag[front],
+          ctl_job_passes(front)));
     iteration = 1;
 `else
     iteration = 0;
 `endif
     force m_axis_bits_tready = 1'b1;
-    ctl_abort_processed(11, 9'(job_tag[11]), iteration);
-    passes = ctl_job_passes(11);
-    first = ctl_abort_cycle;
-    ctl_wait_record(11);
-    release m_axis_bits_tready;
-    ctl_check_stopped(11, first, 1'b1, passes, "aborted before its first pass");
-    ctl_record_irq(1'b1, "after a job aborted before its first pass");
-    ctl_play_job();
-    ctl_send_blocks(12, 1'b1, 1'b1);
-    ctl_clean_record(12);
-    ctl_record_irq(1'b0, "after a clean job");
+    ctl_abort_processed(front, 9'(job_tag[front]), iteration);
+    passes = ctl_job_passes(front);
+    ctl_finish_processed(front, passes, "aborted before its first pass");
+    ctl_clean_job(front + 1, "the job after the one aborted before its first pass");
 
     // processed, at position 300 of its second frequency pass
     ctl_play_job();
-    ctl_send_blocks(13, 1'b1, 1'b1);
-    ctl_wait_pass(13, 2, 300);
-    iteration = ctl_job_passes(13);
+    ctl_send_blocks(pass, 1'b1, 1'b1);
+    ctl_wait_pass(pass, 2, 300);
+    iteration = ctl_job_passes(pass);
     force m_axis_bits_tready = 1'b1;
-    ctl_abort_processed(13, 9'(job_tag[13]), iteration);
-    passes = ctl_job_passes(13);
-    first = ctl_abort_cycle;
-    ctl_wait_record(13);
-    release m_axis_bits_tready;
-    ctl_check_stopped(13, first, 1'b1, passes, "aborted in its second frequency pass");
-    ctl_record_irq(1'b1, "after a job aborted in a frequency pass");
-    ctl_play_job();
-    ctl_send_blocks(14, 1'b1, 1'b1);
-    ctl_clean_record(14);
-    ctl_record_irq(1'b0, "after a clean job");
+    ctl_abort_processed(pass, 9'(job_tag[pass]), iteration);
+    passes = ctl_job_passes(pass);
+    ctl_finish_processed(pass, passes, "aborted in its second frequency pass");
+    ctl_clean_job(pass + 1, "the job after the one aborted in a frequency pass");
 
     // processed, in its first decoder pass, with the packet of a released user on m_axis_bits
     ctl_play_job();
     force m_axis_bits_tready = 1'b1;
-    first = ctl_valid_tag.size();
-    ctl_send_blocks(15, 1'b1, 1'b1);
+    ctl_send_blocks(decoding, 1'b1, 1'b1);
     waited = 0;
-    while (ctl_headers_of(15) == 0 && waited < CtlWaitLimit) begin
+    while (ctl_headers_of(decoding) == 0 && records_got <= decoding && waited < CtlWaitLimit) begin
       @(negedge clk);
       waited++;
     end
-    check(ctl_headers_of(15) > 0, $sformatf("job tag %02x sent no packet", job_tag[15]));
-    iteration = ctl_job_passes(15);
-    ctl_abort_processed(15, 9'(job_tag[15]), iteration);
-    passes = ctl_job_passes(15);
-    first = ctl_abort_cycle;
-    ctl_wait_record(15);
-    release m_axis_bits_tready;
-    check(job_packets_got[15] >= 1, $sformatf(
-          "job tag %02x: the packet on m_axis_bits at the abort did not complete", job_tag[15]));
-    ctl_check_stopped(15, first, 1'b1, passes, "aborted in its decoder pass");
-    ctl_record_irq(1'b1, "after a job aborted in its decoder pass");
-    ctl_play_job();
-    ctl_send_blocks(16, 1'b1, 1'b1);
-    ctl_clean_record(16);
-    ctl_record_irq(1'b0, "after a clean job");
+    check(ctl_headers_of(decoding) > 0, $sformatf("job tag %02x sent no packet", job_tag[decoding]));
+    iteration = ctl_job_passes(decoding);
+    ctl_abort_processed(decoding, 9'(job_tag[decoding]), iteration);
+    passes = ctl_job_passes(decoding);
+    ctl_finish_processed(decoding, passes, "aborted in its decoder pass");
+    check(job_packets_got[decoding] >= 1, $sformatf(
+          "job tag %02x: the packet on m_axis_bits at the abort did not complete", job_tag[decoding]));
+    ctl_clean_job(decoding + 1, "the job after the one aborted in its decoder pass");
 
     // every job, with one processed, one receiving, two bound, one not taken and one INVALID
     ctl_play_job();
-    ctl_send_blocks(17, 1'b1, 1'b1);
+    ctl_send_blocks(every, 1'b1, 1'b1);
     ctl_play_job();
-    ctl_send_blocks(18, 1'b1, 1'b1);
-    for (int job = 19; job <= 22; job++) ctl_play_job();
+    ctl_send_blocks(every + 1, 1'b1, 1'b1);
+    for (int index = 2; index <= 5; index++) ctl_play_job();
     ctl_wait_beats(EstPort, 12000);
     if (ctl_pass_start >= 0 && cycle - ctl_pass_start < CtlPassMargin) begin
       repeat (CtlPassMargin) @(negedge clk);
     end
-    iteration = ctl_job_passes(17);
+    iteration = ctl_job_passes(every);
 `ifndef TB_TOP_NO_TAPS
     check(iteration > 0, $sformatf("job tag %02x is not in its passes at the abort of every job",
-                                   job_tag[17]));
+                                   job_tag[every]));
 `endif
     force m_axis_bits_tready = 1'b1;
-    ctl_abort_processed(17, 9'h100, iteration);
-    passes = ctl_job_passes(17);
-    first = ctl_abort_cycle;
-    job_last_beat[18] = -1;
-    ctl_check_discard(18);
-    for (int job = 17; job <= 22; job++) ctl_wait_record(job);
-    release m_axis_bits_tready;
-    ctl_check_stopped(17, first, 1'b1, passes, "aborted with every job");
-    ctl_record_irq(1'b1, "after the abort of every job");
+    ctl_abort_processed(every, 9'h100, iteration);
+    passes = ctl_job_passes(every);
+    job_last_beat[every+1] = -1;
+    ctl_check_discard(every + 1);
+    for (int index = 0; index <= 5; index++) ctl_wait_record(every + index);
+    ctl_finish_processed(every, passes, "aborted with every job");
 
     // the next block: 8 users, caps of 8, on time and bit-exact
     ctl_play_job();
-    ctl_send_blocks(23, 1'b1, 1'b1);
-    ctl_clean_record(23);
+    ctl_send_blocks(on_time, 1'b1, 1'b1);
+    ctl_clean_record(on_time);
     $display("MEASURE job tag %02x after the abort of every job: status record +%0d after the last input beat",
-             job_tag[23], status_first_valid[23] - job_last_beat[23]);
-    check(job_last_beat[23] >= 0 && status_first_valid[23] - job_last_beat[23] <= CtlEightIterations,
-          $sformatf("job tag %02x: status record %0d cycles after the last input beat, target %0d",
-                    job_tag[23], status_first_valid[23] - job_last_beat[23], CtlEightIterations));
+             job_tag[on_time], status_first_valid[on_time] - job_last_beat[on_time]);
+    check(job_last_beat[on_time] >= 0 &&
+          status_first_valid[on_time] - job_last_beat[on_time] <= CtlEightIterations, $sformatf(
+          "job tag %02x: status record %0d cycles after the last input beat, target %0d",
+          job_tag[on_time], status_first_valid[on_time] - job_last_beat[on_time], CtlEightIterations));
     ctl_record_irq(1'b0, "after the clean job with caps of 8");
 
     // a tag that two jobs carry: one bound, one not taken, and a bound job between them
@@ -1702,114 +1831,130 @@
     ctl_play_job();
     repeat (SettleCycles) @(negedge clk);
 `ifndef TB_TOP_NO_TAPS
-    check(taken_jobs.size() > 0 && taken_jobs[taken_jobs.size()-1] == 25, $sformatf(
+    check(taken_jobs.size() > 0 && taken_jobs[taken_jobs.size()-1] == shared + 1, $sformatf(
           "the last job taken is %0d, expected the bound job between the two of tag %02x",
-          taken_jobs.size() > 0 ? taken_jobs[taken_jobs.size()-1] : -1, job_tag[24]));
+          taken_jobs.size() > 0 ? taken_jobs[taken_jobs.size()-1] : -1, job_tag[shared]));
 `endif
-    ctl_abort(9'(job_tag[24]));
-    ctl_send_blocks(25, 1'b1, 1'b1);
-    ctl_wait_record(24);
-    ctl_clean_record(25);
-    ctl_wait_record(26);
+    ctl_abort(9'(job_tag[shared]));
+    ctl_send_blocks(shared + 1, 1'b1, 1'b1);
+    ctl_wait_record(shared);
+    ctl_clean_record(shared + 1);
+    ctl_wait_record(shared + 2);
     ctl_record_irq(1'b1, "after two jobs of one tag were aborted");
 
     // an INVALID job, a tag that no job carries, and a retired job whose record is held
     ctl_play_job();
     ctl_play_job();
-    ctl_abort(9'(job_tag[28]));
+    ctl_abort(9'(job_tag[invalid]));
     ctl_abort(9'h0ee);
-    status_limit = 27;
-    ctl_send_blocks(27, 1'b1, 1'b1);
+    status_limit = retired;
+    ctl_send_blocks(retired, 1'b1, 1'b1);
     waited = 0;
 `ifndef TB_TOP_NO_TAPS
-    while (job_retire_cycle[27] < 0 && waited < CtlWaitLimit) begin
+    while (job_retire_cycle[retired] < 0 && waited < CtlWaitLimit) begin
 `else
-    while (!(job_packets_got[27] == job_packets_expected[27] && m_axis_status_tvalid) &&
+    while (!(job_packets_got[retired] == job_packets_expected[retired] && m_axis_status_tvalid) &&
            waited < CtlWaitLimit) begin
 `endif
       @(negedge clk);
       waited++;
     end
     repeat (SettleCycles) @(negedge clk);
-    check(m_axis_status_tvalid === 1'b1 && records_got == 27, $sformatf(
-          "job tag %02x: record not held on m_axis_status after its retirement", job_tag[27]));
-    ctl_abort(9'(job_tag[27]));
+    check(m_axis_status_tvalid === 1'b1 && records_got == retired, $sformatf(
+          "job tag %02x: record not held on m_axis_status after its retirement", job_tag[retired]));
+    ctl_abort(9'(job_tag[retired]));
     repeat (SettleCycles) @(negedge clk);
     status_limit = -1;
-    ctl_clean_record(27);
-    ctl_wait_record(28);
+    ctl_clean_record(retired);
+    ctl_wait_record(invalid);
     ctl_record_irq(1'b1, "after an INVALID record");
-    ctl_play_job();
-    ctl_send_blocks(29, 1'b1, 1'b1);
-    ctl_clean_record(29);
-    ctl_record_irq(1'b0, "after the last clean job");
+    ctl_clean_job(last, "the last clean job");
 
     ctl_records_end();
   endtask
 
-  // the processing watchdog with m_axis_bits stalled, and a run in which nothing expires
+  // The processing watchdog: a zero limit and a changed limit that must not expire with
+  // m_axis_bits stalled, an expiry with m_axis_bits stalled, and a run in which nothing expires.
   task automatic ctl_watchdog_test();
     int stalled_at;
     int released_at;
     int waited;
+    int quiet = ctl_job(8'h2f);
+    int expiry = ctl_job(8'h30);
     logic [31:0] data;
     logic [1:0] response;
-    if (job_count != 5) $fatal(1, "the watchdog test needs a case of five jobs");
-    ctl_expect_processed_failure(0, PFD_ST_WATCHDOG, 1'b1);
+    if (job_count != 6) $fatal(1, "the watchdog test needs a case of six jobs");
+    ctl_expect_processed_failure(expiry, PFD_ST_WATCHDOG, 1'b1);
 
     ctl_start(CtlRecordIrqs);
+
+    // limit zero, then a limit that is changed before it is reached: no expiry
+    ctl_play_job();
+    force m_axis_bits_tready = 1'b0;
+    ctl_send_blocks(quiet, 1'b1, 1'b1);
+    waited = 0;
+    while (ctl_headers_of(quiet) == 0 && waited < CtlWaitLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (CtlWatchdogStall / 2) @(negedge clk);
+    write_expect(AddrWatchdog, 32'(CtlProcessingLimit), 4'hf, RespOkay);
+    repeat (CtlProcessingLimit * 3 / 4) @(negedge clk);
+    write_expect(AddrWatchdog, 32'(CtlProcessingLimit + 8), 4'hf, RespOkay);
+    repeat (CtlProcessingLimit * 3 / 4) @(negedge clk);
+    read_expect(AddrStatus, 32'h0000_0101, 32'h0000_031f, "STATUS with the first packet held");
+    release m_axis_bits_tready;
+    ctl_clean_record(quiet);
+    ctl_record_irq(1'b0, "after the job whose watchdog limit was zero and then changed");
     write_expect(AddrWatchdog, 32'(CtlProcessingLimit), 4'hf, RespOkay);
     read_expect(AddrWatchdog, 32'(CtlProcessingLimit), 32'hffff_ffff, "WATCHDOG after a write");
 
     // both users decoded with the first packet held on m_axis_bits until long after the expiry
     ctl_play_job();
     force m_axis_bits_tready = 1'b0;
-    ctl_send_blocks(0, 1'b1, 1'b1);
+    ctl_send_blocks(expiry, 1'b1, 1'b1);
     waited = 0;
-    while (ctl_headers_of(0) == 0 && waited < CtlWaitLimit) begin
+    while (ctl_headers_of(expiry) == 0 && waited < CtlWaitLimit) begin
       @(negedge clk);
       waited++;
     end
-    check(ctl_headers_of(0) == 1, $sformatf("job tag %02x: %0d packet headers at the stall",
-                                            job_tag[0], ctl_headers_of(0)));
+    check(ctl_headers_of(expiry) == 1, $sformatf("job tag %02x: %0d packet headers at the stall",
+                                                 job_tag[expiry], ctl_headers_of(expiry)));
     stalled_at = cycle;
     repeat (CtlWatchdogStall) @(negedge clk);
 `ifndef TB_TOP_NO_TAPS
-    check(job_retire_cycle[0] < 0, $sformatf(
-          "job tag %02x retired at cycle %0d with its packet in flight held", job_tag[0],
-          job_retire_cycle[0]));
+    check(job_retire_cycle[expiry] < 0, $sformatf(
+          "job tag %02x retired at cycle %0d with its packet in flight held", job_tag[expiry],
+          job_retire_cycle[expiry]));
 `endif
-    check(records_got == 0, "a record left with the packet in flight held");
+    check(records_got == expiry, "a record left with the packet in flight held");
     read_expect(AddrStatus, 32'h0000_0101, 32'h0000_031f, "STATUS with the packet in flight held");
     released_at = cycle;
     release m_axis_bits_tready;
-    ctl_wait_record(0);
-    check(job_packets_got[0] == 1 && ctl_headers_of(0) == 1, $sformatf(
+    ctl_wait_record(expiry);
+    check(job_packets_got[expiry] == 1 && ctl_headers_of(expiry) == 1, $sformatf(
           "job tag %02x: %0d packets started and %0d completed, only the one in flight may",
-          job_tag[0], ctl_headers_of(0), job_packets_got[0]));
-    check(job_last_bits[0] > released_at, $sformatf(
+          job_tag[expiry], ctl_headers_of(expiry), job_packets_got[expiry]));
+    check(job_last_bits[expiry] > released_at, $sformatf(
           "job tag %02x: its packet completed at cycle %0d, before m_axis_bits resumed at %0d",
-          job_tag[0], job_last_bits[0], released_at));
-    ctl_check_stopped(0, stalled_at, 1'b0, -1, "stalled by m_axis_bits");
+          job_tag[expiry], job_last_bits[expiry], released_at));
+    ctl_check_stopped(expiry, stalled_at, 1'b0, -1, "stalled by m_axis_bits");
 `ifndef TB_TOP_NO_TAPS
-    check(job_retire_cycle[0] > job_last_bits[0], $sformatf(
+    check(job_retire_cycle[expiry] > job_last_bits[expiry], $sformatf(
           "job tag %02x retired at cycle %0d, before its packet in flight left at cycle %0d",
-          job_tag[0], job_retire_cycle[0], job_last_bits[0]));
+          job_tag[expiry], job_retire_cycle[expiry], job_last_bits[expiry]));
 `endif
     ctl_record_irq(1'b1, "after the WATCHDOG record");
-    ctl_play_job();
-    ctl_send_blocks(1, 1'b1, 1'b1);
-    ctl_clean_record(1);
-    ctl_record_irq(1'b0, "after the job behind the WATCHDOG one");
+    ctl_clean_job(expiry + 1, "the job behind the WATCHDOG one");
 
     // both watchdogs on and nothing expiring: jobs back to back, 8 users with caps of 8 first
     write_expect(AddrTimeout, 32'(CtlInputLimit), 4'hf, RespOkay);
     read_expect(AddrTimeout, 32'(CtlInputLimit), 32'hffff_ffff, "TIMEOUT after a write");
-    for (int job = 2; job < job_count; job++) begin
+    for (int job = expiry + 2; job < job_count; job++) begin
       ctl_play_job();
       ctl_send_blocks(job, 1'b1, 1'b1);
     end
-    for (int job = 2; job < job_count; job++) ctl_clean_record(job);
+    for (int job = expiry + 2; job < job_count; job++) ctl_clean_record(job);
     ctl_record_irq(1'b0, "after jobs under both watchdogs");
     read_expect(AddrWatchdog, 32'(CtlProcessingLimit), 32'hffff_ffff, "WATCHDOG at the end");
 
