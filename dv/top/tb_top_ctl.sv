@@ -261,12 +261,17 @@
   // register lines of the vectors, one job at a time
   int ctl_line = 0;
 
-  task automatic ctl_play_job();
+  // with hold_push the job's lines are played up to its PUSH write, which is left to the caller
+  task automatic ctl_play_job(input bit hold_push = 1'b0);
     logic [31:0] data;
     logic [1:0] response;
     int polls;
     bit pushed = 1'b0;
     while (ctl_line < register_lines && !pushed) begin
+      if (hold_push && register_kind[ctl_line] == LineWrite &&
+          register_address[ctl_line] == AddrPush) begin
+        return;
+      end
       if (register_kind[ctl_line] == LineWrite) begin
         write_expect(register_address[ctl_line], register_data[ctl_line], 4'hf, RespOkay);
         if (register_address[ctl_line] == AddrPush) begin
@@ -1487,6 +1492,80 @@
     read_expect(AddrPushCount, 32'(pushes), 32'hffff_ffff, "PUSH_COUNT at the end");
   endtask
 
+  // The held PUSH of the next job and an ABORT behind it. The abort's address and data are
+  // offered the given number of cycles after the push's were taken, without waiting for the push's
+  // response, to bring the abort as close to the take of the job as the register port allows.
+  task automatic ctl_push_abort(input logic [8:0] value, input int gap);
+    int address_taken = 0;
+    int data_taken = 0;
+    int responses = 0;
+    int waited = 0;
+    int countdown = gap;
+    bit second = 1'b0;
+    bit address_now;
+    bit data_now;
+    logic [1:0] response[2];
+    if (!(register_kind[ctl_line] == LineWrite && register_address[ctl_line] == AddrPush)) begin
+      $fatal(1, "regs.txt line %0d: a PUSH write expected", ctl_line + 1);
+    end
+    axil_acquire();
+    s_axi_awvalid = 1'b1;
+    s_axi_awaddr  = AddrPush;
+    s_axi_wvalid  = 1'b1;
+    s_axi_wdata   = register_data[ctl_line];
+    s_axi_wstrb   = 4'hf;
+    s_axi_bready  = 1'b1;
+    while (responses < 2 && waited < 1000) begin
+      #(SampleDelay);
+      address_now = s_axi_awvalid && s_axi_awready;
+      data_now = s_axi_wvalid && s_axi_wready;
+      if (s_axi_bvalid && s_axi_bready) begin
+        response[responses] = s_axi_bresp;
+        responses++;
+      end
+      @(negedge clk);
+      waited++;
+      if (address_now) begin
+        address_taken++;
+        s_axi_awvalid = 1'b0;
+      end
+      if (data_now) begin
+        data_taken++;
+        s_axi_wvalid = 1'b0;
+      end
+      if (address_taken == 1 && data_taken == 1 && !second) begin
+        if (countdown == 0) begin
+          s_axi_awvalid = 1'b1;
+          s_axi_awaddr = AddrAbort;
+          s_axi_wvalid = 1'b1;
+          s_axi_wdata = 32'(value);
+          second = 1'b1;
+        end else begin
+          countdown--;
+        end
+      end
+    end
+    s_axi_awvalid = 1'b0;
+    s_axi_wvalid = 1'b0;
+    s_axi_bready = 1'b0;
+    axil_busy = 1'b0;
+    last_activity = cycle;
+    check(responses == 2 && response[0] === RespOkay && response[1] === RespOkay, $sformatf(
+          "PUSH and ABORT %03h written back to back: %0d responses, %0d and %0d", value, responses,
+          response[0], response[1]));
+    ctl_line++;
+    pushes++;
+    ctl_jobs_pushed++;
+    for (int job = 0; job < pushes; job++) begin
+      if ((value[8] || job_tag[job] == int'(value[7:0])) && abort_cycle[job] < 0 && !ctl_invalid(job)) begin
+        abort_cycle[job] = cycle;
+      end
+    end
+    ctl_abort_cycle = cycle;
+    $display("%0d: job %0d pushed and ABORT %03h offered %0d cycles after the push", cycle, pushes,
+             value, gap);
+  endtask
+
   // index of a job by its tag, for tags that one job carries
   function automatic int ctl_job(input int tag);
     if (!job_of_tag.exists(tag)) $fatal(1, "the case has no job of tag %02x", tag);
@@ -1608,22 +1687,32 @@
     ctl_wait_record(bound);
     ctl_record_irq(1'b1, "after a bound job aborted before its blocks");
 
-    // Aborts answered 0 to 5 cycles after a push is answered, so that one of them meets the take
-    // of the job, and the same with abort of every job and an INVALID job.
+    // Aborts right behind a push, so that one of them meets the take of the job, and the same with
+    // abort of every job and an INVALID job.
     for (int index = 0; index < 6; index++) begin
       job = take_sweep + index;
-      ctl_play_job();
-      repeat (index) @(negedge clk);
-      write_expect(AddrAbort, 32'(job_tag[job]), 4'hf, RespOkay);
+      if (index < 3) begin
+        ctl_play_job(1'b1);
+        ctl_push_abort(9'(job_tag[job]), index);
+      end else begin
+        ctl_play_job();
+        repeat (index - 3) @(negedge clk);
+        write_expect(AddrAbort, 32'(job_tag[job]), 4'hf, RespOkay);
+      end
       $display("%0d: job tag %02x: abort pulse at cycle %0d, last take at cycle %0d", cycle,
                job_tag[job], ctl_abort_pulse, ctl_take_cycle);
       ctl_wait_record(job);
     end
     for (int index = 0; index < 4; index++) begin
       job = invalid_sweep + index;
-      ctl_play_job();
-      repeat (index) @(negedge clk);
-      ctl_abort(9'h100);
+      if (index < 2) begin
+        ctl_play_job(1'b1);
+        ctl_push_abort(9'h100, index);
+      end else begin
+        ctl_play_job();
+        repeat (index - 2) @(negedge clk);
+        ctl_abort(9'h100);
+      end
       $display("%0d: INVALID job tag %02x: abort pulse at cycle %0d, last take at cycle %0d",
                cycle, job_tag[job], ctl_abort_pulse, ctl_take_cycle);
       ctl_wait_record(job);
@@ -1757,7 +1846,8 @@
 `endif
     force m_axis_bits_tready = 1'b1;
     ctl_abort_processed(front, 9'(job_tag[front]), iteration);
-    passes = ctl_job_passes(front);
+    // the job runs the first iteration that it has not begun
+    passes = ctl_job_passes(front) == 0 ? 1 : ctl_job_passes(front);
     ctl_finish_processed(front, passes, "aborted before its first pass");
     ctl_clean_job(front + 1, "the job after the one aborted before its first pass");
 
