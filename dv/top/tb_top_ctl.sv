@@ -1158,6 +1158,7 @@
   localparam int CtlPassMargin = 32;
   localparam int CtlPacketSlack = 8;
   localparam int CtlLastBeatWindow = 16;
+  localparam int CtlTakeAttempts = 6;
   localparam logic [6:0] CtlRecordIrqs = 7'h41;
 
   int ctl_abort_cycle = -1;
@@ -1606,6 +1607,13 @@
     int bound = ctl_job(8'h13);
     int take_sweep = ctl_job(8'h60);
     int invalid_sweep = ctl_job(8'h68);
+    int take_attempt = ctl_job(8'h70);
+    int saved_gaps;
+    int hits = 0;
+    int pushed_at;
+    int take_offset[CtlTakeAttempts];
+    logic [57:0] held_beat;
+    int held_owner;
     int after_sweeps = ctl_job(8'h14);
     int in_antennas = ctl_job(8'h15);
     int two_antennas = ctl_job(8'h16);
@@ -1625,7 +1633,7 @@
     int retired = ctl_job(8'h29);
     int invalid = ctl_job(8'h2a);
     int last = ctl_job(8'h2b);
-    if (job_count != 43) $fatal(1, "the abort test needs a case of 43 jobs");
+    if (job_count != 61) $fatal(1, "the abort test needs a case of 61 jobs");
     for (int user = 0; user < 2; user++) begin
       if (!aborted_start.exists(8 * job_tag[decoding] + user) ||
           packet_words[aborted_start[8*job_tag[decoding]+user]][15:12] != 4'd1) begin
@@ -1639,6 +1647,9 @@
     ctl_expect_unprocessed(bound, PFD_ST_ABORTED, 1'b1);
     for (int index = 0; index < 6; index++) begin
       ctl_expect_unprocessed(take_sweep + index, PFD_ST_ABORTED, 1'b1);
+    end
+    for (int index = 0; index < 3 * CtlTakeAttempts; index++) begin
+      ctl_expect_unprocessed(take_attempt + index, PFD_ST_ABORTED, 1'b1);
     end
     ctl_expect_unprocessed(in_antennas, PFD_ST_ABORTED, 1'b1);
     ctl_expect_unprocessed(in_estimates, PFD_ST_ABORTED, 1'b1);
@@ -1718,6 +1729,55 @@
       ctl_wait_record(job);
     end
     ctl_record_irq(1'b1, "after the aborts at the take");
+
+    // A job behind two bound jobs is taken when the first of them has its antennas. The last beat
+    // of those antennas is held back and sent with no gap, and the abort of the waiting job follows
+    // it by 2 to 7 cycles, so that one abort meets the take. Every job is aborted after each try.
+    for (int attempt = 0; attempt < CtlTakeAttempts; attempt++) begin
+      job = take_attempt + 3 * attempt;
+      ctl_play_job();
+      ctl_play_job();
+      ctl_send_blocks(job, 1'b1, 1'b0);
+      held_beat = port_beats[EstPort-1][port_beats[EstPort-1].size()-1];
+      held_owner = port_owner[EstPort-1][port_owner[EstPort-1].size()-1];
+      void'(port_beats[EstPort-1].pop_back());
+      void'(port_owner[EstPort-1].pop_back());
+      for (int port = 0; port < EstPort; port++) ctl_wait_port_idle(port);
+      ctl_play_job();
+      pushed_at = cycle;
+      repeat (SettleCycles) @(negedge clk);
+`ifndef TB_TOP_NO_TAPS
+      check(taken_jobs.size() > 0 && taken_jobs[taken_jobs.size()-1] == job + 1, $sformatf(
+            "job tag %02x taken with two bound jobs waiting for their antennas", job_tag[job+2]));
+`endif
+      saved_gaps = gap_percent;
+      gap_percent = 0;
+      port_beats[EstPort-1].push_back(held_beat);
+      port_owner[EstPort-1].push_back(held_owner);
+      repeat (2 + attempt) @(negedge clk);
+      write_expect(AddrAbort, 32'(job_tag[job+2]), 4'hf, RespOkay);
+      gap_percent = saved_gaps;
+      repeat (CtlDetectSlack) @(negedge clk);
+      take_offset[attempt] = ctl_take_cycle > pushed_at ? ctl_abort_pulse - ctl_take_cycle : -1;
+      $display("%0d: job tag %02x: abort pulse at cycle %0d, %s", cycle, job_tag[job+2],
+               ctl_abort_pulse, take_offset[attempt] < 0 ? "not taken" : $sformatf(
+               "taken %0d cycles before", take_offset[attempt]));
+      ctl_abort(9'h100);
+      job_last_beat[job] = -1;
+      for (int index = 0; index < 3; index++) ctl_wait_record(job + index);
+    end
+    // with the take a fixed number of cycles after the held beat, an abort that prevents the take
+    // one cycle before an abort that follows it met the cycle of the take
+    for (int attempt = 0; attempt < CtlTakeAttempts; attempt++) begin
+      if (take_offset[attempt] == 0 ||
+          (attempt > 0 && take_offset[attempt-1] < 0 && take_offset[attempt] == 1)) begin
+        hits++;
+      end
+    end
+`ifndef TB_TOP_NO_TAPS
+    check(hits > 0, "no abort met the cycle in which its job is taken");
+`endif
+    ctl_record_irq(1'b1, "after the aborts at a delayed take");
     ctl_clean_job(after_sweeps, "the job after the aborts at the take");
 
     // receiving: in mid-block on the antennas, with the estimates in
