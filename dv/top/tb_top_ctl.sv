@@ -1698,8 +1698,8 @@
     ctl_wait_record(bound);
     ctl_record_irq(1'b1, "after a bound job aborted before its blocks");
 
-    // Aborts right behind a push, so that one of them meets the take of the job, and the same with
-    // abort of every job and an INVALID job.
+    // Aborts right behind a push, a few cycles after the take of the job, and the same with abort
+    // of every job and an INVALID job.
     for (int index = 0; index < 6; index++) begin
       job = take_sweep + index;
       if (index < 3) begin
