@@ -8,21 +8,27 @@ module pfd_fft_binder (
     bind_prefix,
     release_valid,
     release_slot,
+    stop_valid,
+    stop_slot,
     done,
     done_code,
     done_peak,
     done_age,
+    capture_beat,
+    start_wait,
     job_valid,
     job_block,
     job_prefix,
     job_slot,
     job_slot_free,
+    job_stop,
     rx_done,
     rx_slot,
     rx_code,
     rx_shift,
     rx_age,
-    rx_captured
+    rx_captured,
+    rx_beat
 );
 
   `include "pfd_defs.vh"
@@ -34,6 +40,7 @@ module pfd_fft_binder (
   localparam integer STATUS_W = 4;
   localparam integer IN_SHIFT_W = 4;
   localparam integer JOBS = 2;
+  localparam integer SLOTS = 2;
   localparam integer AGE_W = 32;
   localparam [CODE_W-1:0] CODE_MALFORMED = 2'd1;
   localparam [CODE_W-1:0] CODE_MISSING = 2'd2;
@@ -47,21 +54,27 @@ module pfd_fft_binder (
   input wire [PREFIX_W-1:0] bind_prefix;
   input wire release_valid;
   input wire release_slot;
+  input wire stop_valid;
+  input wire stop_slot;
   input wire [PORTS-1:0] done;
   input wire [PORTS*CODE_W-1:0] done_code;
   input wire [PORTS*PEAK_W-1:0] done_peak;
   input wire [PORTS*AGE_W-1:0] done_age;
+  input wire [PORTS-1:0] capture_beat;
+  input wire [PORTS-1:0] start_wait;
   output wire [PORTS-1:0] job_valid;
   output wire [PORTS*PFD_BLOCK_W-1:0] job_block;
   output wire [PORTS*PREFIX_W-1:0] job_prefix;
   output wire [PORTS-1:0] job_slot;
   output wire [PORTS-1:0] job_slot_free;
+  output wire [PORTS-1:0] job_stop;
   output reg rx_done;
   output reg rx_slot;
   output reg [STATUS_W-1:0] rx_code;
   output reg [IN_SHIFT_W-1:0] rx_shift;
   output reg [AGE_W-1:0] rx_age;
   output reg rx_captured;
+  output reg [SLOTS-1:0] rx_beat;
 
   function [AGE_W-1:0] older;
     input [AGE_W-1:0] age;
@@ -91,9 +104,22 @@ module pfd_fft_binder (
   assign second        = !head;
   assign head_complete = entry_valid[head] && (entry_finished[head] == {PORTS{1'b1}});
 
+  // a stop names a job by its slot, which no other unreported job holds
+  wire            stop_live;
+  wire [JOBS-1:0] stop_entry;
+  wire            stop_bind;
+
+  // a stop in the report cycle of its slot's job is dropped, so that it can never reach a job
+  // announced on that slot in the same cycle or one taken into the list before the report
+  assign stop_live     = stop_valid && !(rx_done && (rx_slot == stop_slot));
+  assign stop_entry[0] = stop_live && entry_valid[0] && (entry_slot[0] == stop_slot);
+  assign stop_entry[1] = stop_live && entry_valid[1] && (entry_slot[1] == stop_slot);
+  assign stop_bind     = stop_live && bind_valid && (bind_slot == stop_slot);
+
   // each port serves the oldest job it has not finished
   wire [PORTS-1:0] serve_head;
   wire [PORTS-1:0] serve_second;
+  wire [PORTS-1:0] port_beat;
 
   genvar port;
   generate
@@ -117,6 +143,8 @@ module pfd_fft_binder (
       assign job_prefix[port*PREFIX_W+:PREFIX_W] = entry_prefix[entry];
       assign job_slot[port] = entry_slot_value;
       assign job_slot_free[port] = (slot_pending[entry_slot_value] == 2'd0) && !slot_shared;
+      assign job_stop[port] = job_valid[port] && stop_entry[entry];
+      assign port_beat[port] = job_valid[port] && (capture_beat[port] || start_wait[port]);
     end
   endgenerate
 
@@ -158,6 +186,12 @@ module pfd_fft_binder (
           end
         end
       end
+      // every port finishes a stopped job
+      for (index = 0; index < JOBS; index = index + 1) begin
+        if (stop_entry[index]) begin
+          entry_finished[index] <= {PORTS{1'b1}};
+        end
+      end
       if (head_complete) begin
         entry_valid[head] <= 1'b0;
         head <= !head;
@@ -168,7 +202,7 @@ module pfd_fft_binder (
         entry_slot[tail]      <= bind_slot;
         entry_block[tail]     <= bind_block;
         entry_prefix[tail]    <= bind_prefix;
-        entry_finished[tail]  <= ~bind_mask;
+        entry_finished[tail]  <= stop_bind ? {PORTS{1'b1}} : ~bind_mask;
         entry_malformed[tail] <= {PORTS{1'b0}};
         entry_missing[tail]   <= {PORTS{1'b0}};
         entry_peak[tail]      <= {(PORTS * PEAK_W) {1'b0}};
@@ -232,6 +266,32 @@ module pfd_fft_binder (
             + {1'b0, head_complete && (pop_slot == index[0])}
             - {1'b0, release_valid && (release_slot == index[0])};
       end
+    end
+  end
+
+  // beats by the slot of the job served, two cycles late, so three after the port's handshake
+  reg     [SLOTS-1:0] slot_beat;
+  reg     [SLOTS-1:0] slot_beat_s1;
+  integer             slot_index;
+
+  always @* begin
+    slot_beat = {SLOTS{1'b0}};
+    for (port_index = 0; port_index < PORTS; port_index = port_index + 1) begin
+      for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
+        if (port_beat[port_index] && (job_slot[port_index] == slot_index[0])) begin
+          slot_beat[slot_index] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_beat_s1 <= {SLOTS{1'b0}};
+      rx_beat      <= {SLOTS{1'b0}};
+    end else begin
+      slot_beat_s1 <= slot_beat;
+      rx_beat      <= slot_beat_s1;
     end
   end
 
