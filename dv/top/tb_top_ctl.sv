@@ -1,5 +1,7 @@
   // reset, register, interrupt and parity tests, run with +ctl_test=NAME
 
+  localparam logic [11:0] AddrTimeout = 12'h018;
+  localparam logic [11:0] AddrWatchdog = 12'h01c;
   localparam logic [11:0] AddrDesc0 = 12'h020;
   localparam logic [11:0] AddrDesc1 = 12'h024;
   localparam logic [11:0] AddrPermData = 12'h054;
@@ -15,6 +17,9 @@
   localparam int CtlIrqPush = 1;
   localparam int CtlIrqTable = 2;
   localparam int CtlIrqParity = 3;
+  localparam int CtlIrqPivot = 4;
+  localparam int CtlIrqFailed = 6;
+  localparam logic [6:0] CtlIrqFixedBits = 7'h6f;
   localparam int CtlFirstEdge = 4;
   localparam int CtlDetectSlack = 16;
   localparam int CtlWaitLimit = 400000;
@@ -221,6 +226,8 @@
     read_expect(AddrStatus, 32'd0, 32'hffff_ffff, "STATUS after reset");
     read_expect(AddrIrqStatus, 32'd0, 32'hffff_ffff, "IRQ_STATUS after reset");
     read_expect(AddrIrqEnable, 32'd0, 32'hffff_ffff, "IRQ_ENABLE after reset");
+    read_expect(AddrTimeout, 32'd0, 32'hffff_ffff, "TIMEOUT after reset");
+    read_expect(AddrWatchdog, 32'd0, 32'hffff_ffff, "WATCHDOG after reset");
     for (int index = 0; index < 6; index++) begin
       read_expect(AddrDesc0 + 12'(4 * index), 32'd0, 32'hffff_ffff, $sformatf(
                   "DESC%0d after reset", index));
@@ -241,11 +248,12 @@
     check(irq === 1'b0, "irq high after reset");
   endtask
 
-  // irq against IRQ_STATUS and IRQ_ENABLE, two cycles after the last write
-  task automatic ctl_irq_expect(input logic [5:0] status, input logic [5:0] enable,
+  // irq against IRQ_STATUS and IRQ_ENABLE, two cycles after the last write; bit 4 depends on
+  // when a pass clamps, so it is compared only where a test reads it on purpose
+  task automatic ctl_irq_expect(input logic [6:0] status, input logic [6:0] enable,
                                 input string what);
     repeat (2) @(negedge clk);
-    read_expect(AddrIrqStatus, 32'(status), 32'h0000_003f, {"IRQ_STATUS ", what});
+    read_expect(AddrIrqStatus, 32'(status), 32'(CtlIrqFixedBits), {"IRQ_STATUS ", what});
     check(irq === |(status & enable), $sformatf(
           "%s: irq %b with IRQ_STATUS %h and IRQ_ENABLE %h", what, irq, status, enable));
   endtask
@@ -253,13 +261,18 @@
   // register lines of the vectors, one job at a time
   int ctl_line = 0;
 
-  task automatic ctl_play_job();
+  // with hold_push the job's lines are played up to its PUSH write, which is left to the caller
+  task automatic ctl_play_job(input bit hold_push = 1'b0);
     logic [31:0] data;
     logic [1:0] response;
     int polls;
     bit pushed = 1'b0;
     while (ctl_line < register_lines && !pushed) begin
-      if (register_kind[ctl_line] == 8'd0) begin
+      if (hold_push && register_kind[ctl_line] == LineWrite &&
+          register_address[ctl_line] == AddrPush) begin
+        return;
+      end
+      if (register_kind[ctl_line] == LineWrite) begin
         write_expect(register_address[ctl_line], register_data[ctl_line], 4'hf, RespOkay);
         if (register_address[ctl_line] == AddrPush) begin
           pushes++;
@@ -267,6 +280,16 @@
           pushed = 1'b1;
           $display("%0d: job %0d pushed", cycle, pushes);
         end
+      end else if (register_kind[ctl_line] == LineWriteResponse) begin
+        write_expect(register_address[ctl_line], register_data[ctl_line], 4'hf,
+                     register_mask[ctl_line][1:0]);
+      end else if (register_kind[ctl_line] == LineRead) begin
+        read_expect(register_address[ctl_line], register_data[ctl_line], register_mask[ctl_line],
+                    $sformatf("register line %0d", ctl_line + 1));
+      end else if (register_kind[ctl_line] == LineDelay) begin
+        repeat (int'(register_data[ctl_line])) @(negedge clk);
+      end else if (register_kind[ctl_line] == LineSync) begin
+        $fatal(1, "regs.txt line %0d: the control tests play no sync lines", ctl_line + 1);
       end else begin
         polls = 0;
         do begin
@@ -287,6 +310,7 @@
   // the beats of each job's blocks in the vectors
   int ctl_block_first[Ports][MaxJobs];
   int ctl_block_count[Ports][MaxJobs];
+  int ctl_block_base[Ports];
 
   task automatic ctl_index_blocks();
     int job;
@@ -308,6 +332,7 @@
   task automatic ctl_send_blocks(input int job, input bit antennas, input bit estimates);
     for (int port = 0; port < Ports; port++) begin
       if ((port == EstPort) ? estimates : antennas) begin
+        ctl_block_base[port] = port_accepted[port] + port_beats[port].size();
         for (int index = 0; index < ctl_block_count[port][job]; index++) begin
           port_beats[port].push_back(port_file[port][ctl_block_first[port][job]+index]);
           port_owner[port].push_back(port_owner_file[port][ctl_block_first[port][job]+index]);
@@ -328,21 +353,34 @@
           "job tag %02x: no record after %0d cycles", job_tag[job], CtlWaitLimit));
   endtask
 
-  // headers on m_axis_bits: the tag and cycle of each packet's first beat
+  // headers on m_axis_bits: the tag and cycle of each packet's first beat, and the tag and cycle
+  // in which each header word first became valid
   bit ctl_packet_open = 1'b0;
+  bit ctl_header_noted = 1'b0;
   int ctl_header_count = 0;
   int ctl_header_tag[$];
   int ctl_header_cycle[$];
+  int ctl_valid_tag[$];
+  int ctl_valid_cycle[$];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       ctl_packet_open <= 1'b0;
-    end else if (ctl_test != "" && m_axis_bits_tvalid && m_axis_bits_tready) begin
-      if (!ctl_packet_open) begin
-        ctl_header_tag.push_back(int'(m_axis_bits_tdata[7:0]));
-        ctl_header_cycle.push_back(cycle);
+      ctl_header_noted = 1'b0;
+    end else if (ctl_test != "") begin
+      if (m_axis_bits_tvalid && !ctl_packet_open && !ctl_header_noted) begin
+        ctl_valid_tag.push_back(int'(m_axis_bits_tdata[7:0]));
+        ctl_valid_cycle.push_back(cycle);
+        ctl_header_noted = 1'b1;
       end
-      ctl_packet_open <= !m_axis_bits_tlast;
+      if (m_axis_bits_tvalid && m_axis_bits_tready) begin
+        if (!ctl_packet_open) begin
+          ctl_header_tag.push_back(int'(m_axis_bits_tdata[7:0]));
+          ctl_header_cycle.push_back(cycle);
+          ctl_header_noted = 1'b0;
+        end
+        ctl_packet_open <= !m_axis_bits_tlast;
+      end
     end
   end
 
@@ -497,7 +535,7 @@
     read_expect(AddrStatus, 32'd0, 32'h0001_031f, "STATUS after the last record");
     read_expect(AddrPushCount, 32'd1, 32'hffff_ffff, "PUSH_COUNT after one push since reset");
     read_expect(AddrCntJobs, 32'd1, 32'hffff_ffff, "CNT_JOBS after one record since reset");
-    ctl_irq_expect(6'h01, 6'h01, "after the record");
+    ctl_irq_expect(7'h01, 7'h01, "after the record");
   endtask
 
   // register access types, push refusal, table write refusal and the interrupt
@@ -505,12 +543,16 @@
     logic [31:0] data;
     logic [31:0] entry;
     logic [31:0] other;
+    logic [31:0] cycles_first;
+    logic [31:0] cycles_largest;
     logic [1:0] response;
     logic [11:0] address;
-    logic [11:0] unmapped[8] = '{12'h018, 12'h01c, 12'h044, 12'h048, 12'h068, 12'h06c, 12'h090, 12'hffc};
-    logic [11:0] rw_address[11] = '{
+    logic [11:0] unmapped[8] = '{12'h044, 12'h048, 12'h068, 12'h06c, 12'h090, 12'h0a0, 12'h0fc, 12'hffc};
+    logic [11:0] rw_address[13] = '{
         AddrCtrl,
         AddrIrqEnable,
+        AddrTimeout,
+        AddrWatchdog,
         AddrDesc0,
         AddrDesc1,
         12'h028,
@@ -521,9 +563,11 @@
         AddrPermCtrl,
         AddrTrellisAddr
     };
-    logic [31:0] rw_mask[11] = '{
+    logic [31:0] rw_mask[13] = '{
         32'h0000_0001,
         32'h0000_007f,
+        32'hffff_ffff,
+        32'hffff_ffff,
         32'hffff_ffff,
         32'h0000_ff0f,
         32'h01ff_01ff,
@@ -551,7 +595,10 @@
     int j0 = 0;
     int j1 = 1;
     int waited;
+    int clamps;
     if (job_count != 17) $fatal(1, "the register test needs a case of 17 jobs");
+    clamps = int'(status_expected[PFD_STATUS_BEATS*j0+1][31:16]);
+    if (clamps == 0) $fatal(1, "the register test needs a first job whose pass clamps pivots");
 
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
@@ -562,7 +609,7 @@
     trellis_reset_table();
 
     // read-write registers: every field set, reserved bits zero, then cleared
-    for (int index = 0; index < 11; index++) begin
+    for (int index = 0; index < 13; index++) begin
       write_expect(rw_address[index], 32'hffff_ffff, 4'hf, RespOkay);
       read_expect(rw_address[index], rw_mask[index], 32'hffff_ffff, "read-write register set");
       write_expect(rw_address[index], 32'd0, 4'hf, RespOkay);
@@ -571,6 +618,10 @@
     check(irq === 1'b0, "irq high with IRQ_STATUS clear");
     write_expect(AddrCtrl, 32'd1, 4'hf, RespOkay);
     write_expect(AddrPivotFloor, 32'd64, 4'hf, RespOkay);
+
+    // the writable cycle register: any write clears it
+    write_expect(AddrCyclesMax, 32'hffff_ffff, 4'hf, RespOkay);
+    read_expect(AddrCyclesMax, 32'd0, 32'hffff_ffff, "CYCLES_MAX after a write with no record");
 
     // read-only registers ignore writes
     for (int index = 0; index < 11; index++) begin
@@ -597,10 +648,13 @@
     read_expect(AddrCtrl, 32'd1, 32'hffff_ffff, "CTRL after a partial write");
     write_expect(AddrIrqEnable, 32'h3f, 4'he, RespSlvErr);
     read_expect(AddrIrqEnable, 32'd0, 32'hffff_ffff, "IRQ_ENABLE after a partial write");
+    write_expect(AddrWatchdog, 32'h0000_2000, 4'h3, RespSlvErr);
+    read_expect(AddrWatchdog, 32'd0, 32'hffff_ffff, "WATCHDOG after a partial write");
     write_expect(AddrDesc0, 32'hffff_ffff, 4'h0, RespSlvErr);
     read_expect(AddrDesc0, 32'd0, 32'hffff_ffff, "DESC0 after a write without strobes");
     write_expect(AddrPush, 32'd1, 4'h7, RespSlvErr);
     read_expect(AddrPushCount, 32'd0, 32'hffff_ffff, "PUSH_COUNT after a partial write to PUSH");
+    read_expect(AddrCntRefused, 32'd0, 32'hffff_ffff, "CNT_REFUSED after a partial write to PUSH");
     for (int index = 0; index < 8; index++) begin
       write_expect(unmapped[index], 32'hffff_ffff, 4'hf, RespSlvErr);
       axil_read(unmapped[index], data, response);
@@ -621,32 +675,34 @@
     write_expect(AddrDesc1, 32'h0000_4000, 4'hf, RespOkay);
     write_expect(12'h028, 32'h0000_0051, 4'hf, RespOkay);
     write_expect(AddrPush, 32'd1, 4'hf, RespSlvErr);
-    ctl_irq_expect(6'h02, 6'h00, "after a push with no antenna");
+    ctl_irq_expect(7'h02, 7'h00, "after a push with no antenna");
     read_expect(AddrPushCount, 32'd0, 32'hffff_ffff, "PUSH_COUNT after a refused push");
+    read_expect(AddrCntRefused, 32'd1, 32'hffff_ffff, "CNT_REFUSED after a push with no antenna");
     read_expect(AddrStatus, 32'd0, 32'h0000_001f, "queue after a refused push");
     write_expect(AddrIrqEnable, 32'h01, 4'hf, RespOkay);
-    ctl_irq_expect(6'h02, 6'h01, "with only bit 0 enabled");
+    ctl_irq_expect(7'h02, 7'h01, "with only bit 0 enabled");
     write_expect(AddrIrqEnable, 32'h02, 4'hf, RespOkay);
-    ctl_irq_expect(6'h02, 6'h02, "with bit 1 enabled");
+    ctl_irq_expect(7'h02, 7'h02, "with bit 1 enabled");
     write_expect(AddrIrqStatus, 32'h01, 4'hf, RespOkay);
-    ctl_irq_expect(6'h02, 6'h02, "after a one written to a clear bit");
+    ctl_irq_expect(7'h02, 7'h02, "after a one written to a clear bit");
     write_expect(AddrIrqStatus, 32'h02, 4'hf, RespOkay);
-    ctl_irq_expect(6'h00, 6'h02, "after bit 1 was cleared");
+    ctl_irq_expect(7'h00, 7'h02, "after bit 1 was cleared");
 
     // a QPSK job queued: its trellis table refuses writes
     write_expect(AddrIrqEnable, 32'h04, 4'hf, RespOkay);
     ctl_play_job();
+    read_expect(AddrIrqStatus, 32'd0, 32'h0000_0010, "IRQ_STATUS bit 4 before any pass");
     write_expect(AddrTrellisAddr, 32'h0000_0010, 4'hf, RespOkay);
     axil_read(AddrTrellisData, entry, response);
     write_expect(AddrTrellisData, entry ^ 32'h0000_0010, 4'hf, RespSlvErr);
     read_expect(AddrTrellisData, entry, 32'hffff_ffff, "QPSK entry after a refused write");
-    ctl_irq_expect(6'h04, 6'h04, "after a table write refused for a queued job");
+    ctl_irq_expect(7'h04, 7'h04, "after a table write refused for a queued job");
     write_expect(AddrIrqStatus, 32'h04, 4'hf, RespOkay);
-    ctl_irq_expect(6'h00, 6'h04, "after bit 2 was cleared");
+    ctl_irq_expect(7'h00, 7'h04, "after bit 2 was cleared");
     write_expect(AddrTrellisAddr, 32'h0000_0011, 4'hf, RespOkay);
     write_expect(AddrTrellisData, other ^ 32'h0000_0010, 4'hf, RespOkay);
     write_expect(AddrTrellisData, other, 4'hf, RespOkay);
-    ctl_irq_expect(6'h00, 6'h04, "after writes to the table no job uses");
+    ctl_irq_expect(7'h00, 7'h04, "after writes to the table no job uses");
 
     // the same job active
     ctl_index_blocks();
@@ -660,15 +716,35 @@
     write_expect(AddrTrellisAddr, 32'h0000_0010, 4'hf, RespOkay);
     write_expect(AddrTrellisData, entry ^ 32'h0000_0010, 4'hf, RespSlvErr);
     read_expect(AddrTrellisData, entry, 32'hffff_ffff, "QPSK entry after a refused write");
-    ctl_irq_expect(6'h04, 6'h04, "after a table write refused for an active job");
+    ctl_irq_expect(7'h04, 7'h04, "after a table write refused for an active job");
     write_expect(AddrIrqStatus, 32'h04, 4'hf, RespOkay);
 
-    // its record: bit 0
+    // its record: bit 0, bit 4 from its clamped pivots, and no bit 6 for an OK or CRC record
     write_expect(AddrIrqEnable, 32'h01, 4'hf, RespOkay);
     ctl_wait_record(j0);
-    ctl_irq_expect(6'h01, 6'h01, "after the first record");
-    write_expect(AddrIrqStatus, 32'h01, 4'hf, RespOkay);
-    ctl_irq_expect(6'h00, 6'h01, "after bit 0 was cleared");
+    check(int'(record_words[j0][0][11:8]) <= PFD_ST_CRC, $sformatf(
+          "the first job's record has status %0d", record_words[j0][0][11:8]));
+    ctl_irq_expect(7'h01, 7'h01, "after the first record");
+    read_expect(AddrIrqStatus, 32'h11, 32'h0000_007f, $sformatf(
+                "IRQ_STATUS after a job whose last pass clamped %0d pivots", clamps));
+    write_expect(AddrIrqEnable, 32'h10, 4'hf, RespOkay);
+    repeat (2) @(negedge clk);
+    check(irq === 1'b1, "irq low with IRQ_STATUS bit 4 set and enabled");
+    write_expect(AddrIrqStatus, 32'h11, 4'hf, RespOkay);
+    ctl_irq_expect(7'h00, 7'h10, "after bits 0 and 4 were cleared");
+    read_expect(AddrIrqStatus, 32'd0, 32'h0000_007f, "IRQ_STATUS after bits 0 and 4 were cleared");
+    cycles_first = record_words[j0][3];
+    check(cycles_first != 32'd0, "the first job's record reports zero cycles");
+    read_expect(AddrCntJobs, 32'd1, 32'hffff_ffff, "CNT_JOBS after the first record");
+    read_expect(AddrCntFailed, 32'd0, 32'hffff_ffff, "CNT_FAILED after an OK or CRC record");
+    read_expect(AddrCntRefused, 32'd1, 32'hffff_ffff, "CNT_REFUSED after the first record");
+    read_expect(AddrCntPivot, 32'(clamps), 32'hffff_ffff, "CNT_PIVOT after the first record");
+    read_expect(AddrCyclesLast, cycles_first, 32'hffff_ffff, "CYCLES_LAST after the first record");
+    read_expect(AddrCyclesMax, cycles_first, 32'hffff_ffff, "CYCLES_MAX after the first record");
+    write_expect(AddrCyclesMax, 32'h0000_1234, 4'hf, RespOkay);
+    read_expect(AddrCyclesMax, 32'd0, 32'hffff_ffff, "CYCLES_MAX after a write");
+    read_expect(AddrCyclesLast, cycles_first, 32'hffff_ffff, "CYCLES_LAST after a write to CYCLES_MAX");
+    write_expect(AddrIrqEnable, 32'h01, 4'hf, RespOkay);
     write_expect(AddrTrellisData, entry ^ 32'h0000_0010, 4'hf, RespOkay);
     read_expect(AddrTrellisData, entry ^ 32'h0000_0010, 32'hffff_ffff,
                 "QPSK entry written after the job retired");
@@ -677,20 +753,45 @@
 
     // a full queue: J1 waits for its blocks and 15 INVALID jobs wait behind it
     write_expect(AddrIrqEnable, 32'h02, 4'hf, RespOkay);
+    write_expect(AddrIrqStatus, 32'h01, 4'hf, RespOkay);
     for (int job = j1; job < job_count; job++) ctl_play_job();
     read_expect(AddrStatus, 32'd16, 32'h0000_001f, "queue of 16 jobs");
-    ctl_irq_expect(6'h00, 6'h02, "with 16 jobs queued");
+    ctl_irq_expect(7'h00, 7'h02, "with 16 jobs queued");
     write_expect(AddrPush, 32'd1, 4'hf, RespSlvErr);
-    ctl_irq_expect(6'h02, 6'h02, "after a push to a full queue");
+    ctl_irq_expect(7'h02, 7'h02, "after a push to a full queue");
     read_expect(AddrPushCount, 32'(pushes), 32'hffff_ffff, "PUSH_COUNT after a refused push");
+    read_expect(AddrCntRefused, 32'd2, 32'hffff_ffff, "CNT_REFUSED after a push to a full queue");
     read_expect(AddrStatus, 32'd16, 32'h0000_001f, "queue after a refused push");
     write_expect(AddrIrqStatus, 32'h02, 4'hf, RespOkay);
-    ctl_irq_expect(6'h00, 6'h02, "after bit 1 was cleared");
+    ctl_irq_expect(7'h00, 7'h02, "after bit 1 was cleared");
+
+    // J1, then 15 INVALID records: bit 6 and CNT_FAILED, and word 3 zero in CYCLES_LAST
+    write_expect(AddrIrqEnable, 32'h40, 4'hf, RespOkay);
+    status_limit = j1 + 1;
     ctl_send_blocks(j1, 1'b1, 1'b1);
+    ctl_wait_record(j1);
+    repeat (QuietCycles) @(negedge clk);
+    check(records_got == j1 + 1, $sformatf("%0d records with the port held after the second",
+                                           records_got));
+    ctl_irq_expect(7'h01, 7'h40, "after the second record, with the INVALID records held");
+    status_limit = -1;
     ctl_wait_record(job_count - 1);
     repeat (QuietCycles) @(negedge clk);
     check(records_got == job_count, $sformatf(
           "%0d records for %0d jobs taken", records_got, job_count));
+    ctl_irq_expect(7'h41, 7'h40, "after the INVALID records");
+    cycles_largest = record_words[j1][3];
+    for (int job = j1 + 1; job < job_count; job++) begin
+      if (record_words[job][3] > cycles_largest) cycles_largest = record_words[job][3];
+    end
+    read_expect(AddrCntFailed, 32'(job_count - 2), 32'hffff_ffff, "CNT_FAILED after the INVALID records");
+    read_expect(AddrCntRefused, 32'd2, 32'hffff_ffff, "CNT_REFUSED at the end");
+    read_expect(AddrCyclesLast, record_words[job_count-1][3], 32'hffff_ffff,
+                "CYCLES_LAST after an INVALID record");
+    read_expect(AddrCyclesMax, cycles_largest, 32'hffff_ffff,
+                "CYCLES_MAX, the largest word 3 since it was written");
+    write_expect(AddrIrqStatus, 32'h7f, 4'hf, RespOkay);
+    ctl_irq_expect(7'h00, 7'h40, "after every bit was cleared");
     for (int index = 0; index < final_address.size(); index++) begin
       read_expect(final_address[index], final_value[index], 32'hffff_ffff, "counter at the end");
     end
@@ -796,10 +897,10 @@
                   ));
           end
         end
-        // bit 0 is set by the record
-        ctl_irq_expect(6'h09, 6'h08, $sformatf("after the parity error in the %s buffer", kind));
-        write_expect(AddrIrqStatus, 32'h09, 4'hf, RespOkay);
-        ctl_irq_expect(6'h00, 6'h08, "after bits 3 and 0 were cleared");
+        // bits 0 and 6 are set by the record
+        ctl_irq_expect(7'h49, 7'h08, $sformatf("after the parity error in the %s buffer", kind));
+        write_expect(AddrIrqStatus, 32'h49, 4'hf, RespOkay);
+        ctl_irq_expect(7'h00, 7'h08, "after bits 6, 3 and 0 were cleared");
       end else begin
         ctl_send_blocks(job, 1'b1, 1'b1);
         ctl_clean_record(job);
@@ -815,13 +916,17 @@
   localparam int CtlTableWords = 128;
   localparam logic [31:0] CtlRebuildIrqMask = 32'h0000_000f;
 
-  // a PARITY record, and only packets that the model would send
-  task automatic ctl_expect_parity(input int job);
+  // The record of a job that fails while it is processed, and only packets that the model would
+  // send. With exact fields the model's CRC, pivot and iteration fields stay compared, which holds
+  // when every user was decided before the failure.
+  task automatic ctl_expect_processed_failure(input int job, input int code, input bit exact_fields);
     int key;
     status_expected[PFD_STATUS_BEATS*job] =
-        (status_expected[PFD_STATUS_BEATS*job] & ~32'h0000_0f00) | 32'(PFD_ST_PARITY) << 8;
-    status_mask[PFD_STATUS_BEATS*job+1] = 32'h0000_00ff;
-    status_mask[PFD_STATUS_BEATS*job+2] = 32'd0;
+        (status_expected[PFD_STATUS_BEATS*job] & ~32'h0000_0f00) | 32'(code) << 8;
+    if (!exact_fields) begin
+      status_mask[PFD_STATUS_BEATS*job+1] = 32'h0000_00ff;
+      status_mask[PFD_STATUS_BEATS*job+2] = 32'd0;
+    end
     status_mask[PFD_STATUS_BEATS*job+3] = 32'd0;
     for (int user = 0; user < 8; user++) begin
       key = 8 * job_tag[job] + user;
@@ -833,6 +938,10 @@
     end
     job_packets_expected[job] = 0;
     job_inject[job] = "abort";
+  endtask
+
+  task automatic ctl_expect_parity(input int job);
+    ctl_expect_processed_failure(job, PFD_ST_PARITY, 1'b0);
   endtask
 
   // an INVALID record as the model writes one, and no packet
@@ -1040,6 +1149,968 @@
     #10;
   endtask
 
+  // abort and the watchdogs
+  localparam int CtlAbortBound = 12000;
+  localparam int CtlEightIterations = 70000;
+  localparam int CtlProcessingLimit = 8192;
+  localparam int CtlInputLimit = 300000;
+  localparam int CtlWatchdogStall = 40000;
+  localparam int CtlPassMargin = 32;
+  localparam int CtlPacketSlack = 8;
+  localparam int CtlLastBeatWindow = 16;
+  localparam int CtlTakeAttempts = 6;
+  localparam logic [6:0] CtlRecordIrqs = 7'h41;
+
+  int ctl_abort_cycle = -1;
+  bit ctl_unprocessed[MaxJobs];
+
+  // passes since the front transform of the job being processed
+  int ctl_passes = 0;
+  int ctl_pass_positions = 0;
+  int ctl_pass_start = -1;
+  int ctl_front_tag = -1;
+  int ctl_pass_base = 0;
+
+  int ctl_take_cycle = -1;
+  int ctl_abort_pulse = -1;
+
+`ifndef TB_TOP_NO_TAPS
+  always @(posedge clk) begin
+    if (rst_n && u_dut.sch_job_take) ctl_take_cycle = cycle;
+    if (rst_n && u_dut.ctl_abort_valid) ctl_abort_pulse = cycle;
+    if (rst_n && u_dut.sch_pass_valid) begin
+      if (u_dut.sch_pass_first) begin
+        ctl_passes++;
+        ctl_pass_positions = 0;
+        ctl_pass_start = cycle;
+      end
+      ctl_pass_positions++;
+    end
+    if (u_taps.current_tag != ctl_front_tag) begin
+      ctl_front_tag = u_taps.current_tag;
+      ctl_pass_base = ctl_passes;
+    end
+  end
+`endif
+
+  // passes the job has started, or -1 when it is not being processed or the taps are left out
+  function automatic int ctl_job_passes(input int job);
+`ifndef TB_TOP_NO_TAPS
+    if (ctl_front_tag == job_tag[job]) return ctl_passes - ctl_pass_base;
+`endif
+    return -1;
+  endfunction
+
+  function automatic bit ctl_invalid(input int job);
+    return int'(status_expected[PFD_STATUS_BEATS*job][11:8]) == PFD_ST_INVALID;
+  endfunction
+
+  // The record of a job that fails before it is processed: zero CRC, pivot and iteration fields,
+  // word 3 zero when the job bound nothing or its reception was stopped, and no packet.
+  task automatic ctl_expect_unprocessed(input int job, input int code, input bit zero_cycles);
+    int word = PFD_STATUS_BEATS * job;
+    int key;
+    status_expected[word] = (status_expected[word] & ~32'h0000_0f00) | 32'(code) << 8;
+    status_expected[word+1] = 32'(job_users[job] & 8'hff);
+    status_expected[word+2] = 32'd0;
+    status_expected[word+3] = 32'd0;
+    for (int index = 0; index < PFD_STATUS_BEATS; index++) status_mask[word+index] = 32'hffff_ffff;
+    if (!zero_cycles) status_mask[word+3] = 32'd0;
+    for (int user = 0; user < 8; user++) begin
+      key = 8 * job_tag[job] + user;
+      packet_start.delete(key);
+      aborted_start.delete(key);
+    end
+    job_packets_expected[job] = 0;
+    job_inject[job] = "abort";
+    ctl_unprocessed[job] = 1'b1;
+  endtask
+
+  // The taps give a front transform to the next job with taps, so a job that is never processed
+  // loses its own. This runs after the taps have read the jobs at time zero.
+  task automatic ctl_untap_unprocessed();
+`ifndef TB_TOP_NO_TAPS
+    for (int job = 0; job < job_count; job++) begin
+      if (ctl_unprocessed[job]) u_taps.job_taps[job] = 1'b0;
+    end
+`endif
+  endtask
+
+  // Words 1 and 2 of a job aborted in the given iteration. A user still iterating is decided once
+  // more in it and released there, and the clamps are those of that iteration's pass.
+  task automatic ctl_abort_fields(input int job, input int iteration, output logic [31:0] word1,
+                                  output logic [31:0] word2);
+    int key;
+    int released;
+    int last;
+    int pivots = 0;
+    logic [3:0] crc[1];
+    logic [3:0] clamps[PFD_N];
+    logic [7:0] crc_users = 8'd0;
+    string folder = $sformatf("%s/taps/job%02x", vector_dir, job_tag[job]);
+    word2 = 32'd0;
+    for (int user = 0; user < 8; user++) begin
+      if (job_users[job][user]) begin
+        key = 8 * job_tag[job] + user;
+        released = aborted_start.exists(key) ? int'(packet_words[aborted_start[key]][15:12]) : iteration;
+        last = released < iteration ? released : iteration;
+        crc[0] = 4'bx;
+        $readmemh($sformatf("%s/iter%0d/user%0d/crc.hex", folder, last, user), crc);
+        check(!$isunknown(crc[0]), $sformatf(
+              "job tag %02x: no CRC result of user %0d in iteration %0d in the vectors", job_tag[job],
+              user, last));
+        crc_users[user] = crc[0][0];
+        word2 |= 32'(last) << (4 * user);
+      end
+    end
+    for (int position = 0; position < PFD_N; position++) clamps[position] = 4'bx;
+    $readmemh($sformatf("%s/iter%0d/clamps.hex", folder, iteration), clamps);
+    for (int position = 0; position < PFD_N; position++) begin
+      if (!$isunknown(clamps[position])) pivots += int'(clamps[position]);
+    end
+    check(!$isunknown(clamps[PFD_N-1]), $sformatf(
+          "job tag %02x: no clamps of iteration %0d in the vectors", job_tag[job], iteration));
+    if (pivots > 65535) pivots = 65535;
+    word1 = 32'(job_users[job] & 8'hff) | 32'(crc_users) << 8 | 32'(pivots) << 16;
+  endtask
+
+  task automatic ctl_expect_abort_fields(input int job, input int iteration);
+    int word = PFD_STATUS_BEATS * job;
+    ctl_abort_fields(job, iteration, status_expected[word+1], status_expected[word+2]);
+    status_mask[word+1] = 32'hffff_ffff;
+    status_mask[word+2] = 32'hffff_ffff;
+    $display("%0d: job tag %02x aborted in iteration %0d: expected words 1 and 2 %h %h", cycle,
+             job_tag[job], iteration, status_expected[word+1], status_expected[word+2]);
+  endtask
+
+  // the fields when the abort met a pass start too closely to tell which iteration it ended
+  task automatic ctl_loose_fields(input int job);
+    status_mask[PFD_STATUS_BEATS*job+1] = 32'h0000_00ff;
+    status_mask[PFD_STATUS_BEATS*job+2] = 32'd0;
+    $display("%0d: job tag %02x: a pass started at the abort, so its CRC, pivot and iteration fields are not compared",
+             cycle, job_tag[job]);
+  endtask
+
+  // Writes ABORT. The jobs it names are marked before the write, so that a take in the cycles
+  // before the response is not given to one of them, and INVALID jobs are unmarked after it,
+  // because an abort leaves them alone.
+  task automatic ctl_abort(input logic [8:0] value);
+    for (int job = 0; job < pushes; job++) begin
+      if ((value[8] || job_tag[job] == int'(value[7:0])) && abort_cycle[job] < 0 && !ctl_invalid(job)) begin
+        abort_cycle[job] = cycle;
+      end
+    end
+    write_expect(AddrAbort, 32'(value), 4'hf, RespOkay);
+    ctl_abort_cycle = cycle;
+    for (int job = 0; job < pushes; job++) begin
+      if (ctl_invalid(job)) abort_cycle[job] = -1;
+    end
+    $display("%0d: ABORT %03h answered", cycle, value);
+  endtask
+
+  // an abort of a processed job in the iteration that the passes show, checked a little later
+  // against a pass that started just after it
+  task automatic ctl_abort_processed(input int job, input logic [8:0] value, input int iteration);
+    int passes;
+    ctl_abort(value);
+    passes = ctl_job_passes(job);
+    if (iteration > 0) ctl_expect_abort_fields(job, iteration);
+    repeat (CtlDetectSlack) @(negedge clk);
+    if (iteration > 0 && ctl_job_passes(job) != passes) ctl_loose_fields(job);
+  endtask
+
+  // headers of the job that became valid more than 8 cycles after the given cycle
+  function automatic int ctl_started_after(input int job, input int after);
+    int late = 0;
+    for (int index = 0; index < ctl_valid_tag.size(); index++) begin
+      if (ctl_valid_tag[index] == job_tag[job] && ctl_valid_cycle[index] - after > CtlPacketSlack) begin
+        $display("job tag %02x: a packet header became valid at cycle %0d", job_tag[job],
+                 ctl_valid_cycle[index]);
+        late++;
+      end
+    end
+    return late;
+  endfunction
+
+  function automatic int ctl_headers_of(input int job);
+    int count = 0;
+    for (int index = 0; index < ctl_valid_tag.size(); index++) begin
+      if (ctl_valid_tag[index] == job_tag[job]) count++;
+    end
+    return count;
+  endfunction
+
+  // After the record of a job stopped while processed: no packet started after the failure, every
+  // started packet completed before the record, and with a bound, the retirement no more than
+  // 12,000 cycles after the failure plus the time its packet in flight took.
+  task automatic ctl_check_stopped(input int job, input int failure, input bit bounded,
+                                   input int passes, input string what);
+    int retire;
+    int flight_end = failure;
+    int late = ctl_started_after(job, failure);
+    check(late == 0, $sformatf(
+          "job tag %02x %s: %0d packets started more than %0d cycles after the failure at cycle %0d",
+          job_tag[job], what, late, CtlPacketSlack, failure));
+    check(job_packets_got[job] == ctl_headers_of(job), $sformatf(
+          "job tag %02x %s: %0d packet headers were valid and %0d packets completed", job_tag[job],
+          what, ctl_headers_of(job), job_packets_got[job]));
+    if (job_last_bits[job] >= 0) begin
+      check(job_last_bits[job] < status_first_valid[job], $sformatf(
+            "job tag %02x %s: record valid at cycle %0d, before the last packet word at cycle %0d",
+            job_tag[job], what, status_first_valid[job], job_last_bits[job]));
+      if (job_last_bits[job] > flight_end) flight_end = job_last_bits[job];
+    end
+    if (passes >= 0) begin
+      check(ctl_job_passes(job) == passes || ctl_front_tag != job_tag[job], $sformatf(
+            "job tag %02x %s: %0d passes at the record, %0d just after the failure", job_tag[job],
+            what, ctl_job_passes(job), passes));
+    end
+`ifndef TB_TOP_NO_TAPS
+    retire = job_retire_cycle[job];
+`else
+    retire = status_first_valid[job];
+`endif
+    $display(
+        "MEASURE job tag %02x %s: failure at cycle %0d, %0d packets, last packet word +%0d, retirement +%0d",
+        job_tag[job], what, failure, job_packets_got[job],
+        job_last_bits[job] >= 0 ? job_last_bits[job] - failure : -1, retire - failure);
+    if (bounded) begin
+      check(retire >= failure && retire - flight_end <= CtlAbortBound, $sformatf(
+            "job tag %02x %s: retired %0d cycles after the abort, %0d after its last packet word, bound %0d",
+            job_tag[job], what, retire - failure, retire - flight_end, CtlAbortBound));
+    end
+  endtask
+
+  task automatic ctl_wait_port_idle(input int port);
+    int waited = 0;
+    while ((port_beats[port].size() > 0 || in_valid[port]) && waited < CtlWaitLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(waited < CtlWaitLimit, $sformatf("input %0d not idle after %0d cycles", port, waited));
+  endtask
+
+  // until the port has taken the given number of beats of the block sent last on it
+  task automatic ctl_wait_beats(input int port, input int beats);
+    int waited = 0;
+    while (port_accepted[port] < ctl_block_base[port] + beats && waited < CtlWaitLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(waited < CtlWaitLimit, $sformatf("input %0d took %0d of the %0d beats awaited",
+                                           port, port_accepted[port] - ctl_block_base[port], beats));
+  endtask
+
+  // the rest of a stopped block is discarded without backpressure
+  task automatic ctl_check_discard(input int job);
+    int stalls[Ports];
+    int waited = 0;
+    repeat (CtlDetectSlack) @(negedge clk);
+    for (int port = 0; port < Ports; port++) stalls[port] = port_stalls[port];
+    while (!sources_idle() && waited < CtlWaitLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    for (int port = 0; port < Ports; port++) begin
+      check(port_beats[port].size() == 0 && port_stalls[port] == stalls[port], $sformatf(
+            "job tag %02x: input %0d held off the rest of the stopped block for %0d cycles, %0d beats left",
+            job_tag[job], port, port_stalls[port] - stalls[port], port_beats[port].size()));
+    end
+  endtask
+
+  task automatic ctl_wait_processing(input int job);
+    int waited = 0;
+`ifndef TB_TOP_NO_TAPS
+    while (u_taps.current_tag != job_tag[job] && records_got <= job && waited < CtlWaitLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+`else
+    while (!block_end.exists(65536 * EstPort + job_number[job]) && waited < CtlWaitLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (500) @(negedge clk);
+`endif
+    check(waited < CtlWaitLimit && records_got <= job, $sformatf(
+          "job tag %02x: no front transform seen before its record", job_tag[job]));
+  endtask
+
+  // until the given position of the given pass of the job
+  task automatic ctl_wait_pass(input int job, input int pass, input int positions);
+    int waited = 0;
+    ctl_wait_processing(job);
+`ifndef TB_TOP_NO_TAPS
+    while (!(ctl_job_passes(job) == pass && ctl_pass_positions >= positions) &&
+           ctl_job_passes(job) <= pass && records_got <= job && waited < CtlWaitLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(ctl_job_passes(job) == pass && ctl_pass_positions >= positions &&
+          ctl_pass_positions < PFD_N, $sformatf(
+          "job tag %02x: abort meant for position %0d of pass %0d comes at position %0d of pass %0d",
+          job_tag[job], positions, pass, ctl_pass_positions, ctl_job_passes(job)));
+`else
+    repeat (pass * 7000) @(negedge clk);
+`endif
+  endtask
+
+  // IRQ_STATUS bits 0 and 6 after records, then both cleared
+  task automatic ctl_record_irq(input bit failed, input string what);
+    repeat (2) @(negedge clk);
+    read_expect(AddrIrqStatus, failed ? 32'h41 : 32'h01, 32'h0000_0041, {"IRQ_STATUS ", what});
+    check(irq === 1'b1, $sformatf("%s: irq low with IRQ_STATUS bit 0 set and enabled", what));
+    write_expect(AddrIrqStatus, 32'h41, 4'hf, RespOkay);
+  endtask
+
+  task automatic ctl_start(input logic [6:0] enable);
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    repeat (10) @(negedge clk);
+    ctl_quiet_checks = 1'b1;
+    ctl_release(16'(job_number[0] - 3), AddrCtrl, 32'd1, AddrCtrl, 32'd1);
+    write_expect(AddrIrqEnable, 32'(enable), 4'hf, RespOkay);
+    ctl_index_blocks();
+    ctl_untap_unprocessed();
+  endtask
+
+  // one record per job, and the counters and cycle registers against the records
+  task automatic ctl_records_end();
+    int failed = 0;
+    logic [31:0] largest = 32'd0;
+    repeat (QuietCycles) @(negedge clk);
+    check(records_got == job_count, $sformatf("%0d records for %0d jobs", records_got, job_count));
+    for (int job = 0; job < records_got; job++) begin
+      if (int'(record_words[job][0][11:8]) > PFD_ST_CRC) failed++;
+      if (record_words[job][3] > largest) largest = record_words[job][3];
+    end
+    read_expect(AddrCntJobs, 32'(job_count), 32'hffff_ffff, "CNT_JOBS at the end");
+    read_expect(AddrCntFailed, 32'(failed), 32'hffff_ffff, "CNT_FAILED at the end");
+    read_expect(AddrCntRefused, 32'd0, 32'hffff_ffff, "CNT_REFUSED at the end");
+    read_expect(AddrCyclesLast, record_words[job_count-1][3], 32'hffff_ffff, "CYCLES_LAST at the end");
+    read_expect(AddrCyclesMax, largest, 32'hffff_ffff, "CYCLES_MAX at the end");
+    read_expect(AddrStatus, 32'd0, 32'h0001_031f, "STATUS after the last record");
+    read_expect(AddrPushCount, 32'(pushes), 32'hffff_ffff, "PUSH_COUNT at the end");
+  endtask
+
+  // The held PUSH of the next job and an ABORT behind it. The abort's address and data are
+  // offered the given number of cycles after the push's were taken, without waiting for the push's
+  // response, to bring the abort as close to the take of the job as the register port allows.
+  task automatic ctl_push_abort(input logic [8:0] value, input int gap);
+    int address_taken = 0;
+    int data_taken = 0;
+    int responses = 0;
+    int waited = 0;
+    int countdown = gap;
+    bit second = 1'b0;
+    bit address_now;
+    bit data_now;
+    logic [1:0] response[2];
+    if (!(register_kind[ctl_line] == LineWrite && register_address[ctl_line] == AddrPush)) begin
+      $fatal(1, "regs.txt line %0d: a PUSH write expected", ctl_line + 1);
+    end
+    axil_acquire();
+    s_axi_awvalid = 1'b1;
+    s_axi_awaddr  = AddrPush;
+    s_axi_wvalid  = 1'b1;
+    s_axi_wdata   = register_data[ctl_line];
+    s_axi_wstrb   = 4'hf;
+    s_axi_bready  = 1'b1;
+    while (responses < 2 && waited < 1000) begin
+      #(SampleDelay);
+      address_now = s_axi_awvalid && s_axi_awready;
+      data_now = s_axi_wvalid && s_axi_wready;
+      if (s_axi_bvalid && s_axi_bready) begin
+        response[responses] = s_axi_bresp;
+        responses++;
+      end
+      @(negedge clk);
+      waited++;
+      if (address_now) begin
+        address_taken++;
+        s_axi_awvalid = 1'b0;
+      end
+      if (data_now) begin
+        data_taken++;
+        s_axi_wvalid = 1'b0;
+      end
+      if (address_taken == 1 && data_taken == 1 && !second) begin
+        if (countdown == 0) begin
+          s_axi_awvalid = 1'b1;
+          s_axi_awaddr = AddrAbort;
+          s_axi_wvalid = 1'b1;
+          s_axi_wdata = 32'(value);
+          second = 1'b1;
+        end else begin
+          countdown--;
+        end
+      end
+    end
+    s_axi_awvalid = 1'b0;
+    s_axi_wvalid = 1'b0;
+    s_axi_bready = 1'b0;
+    axil_busy = 1'b0;
+    last_activity = cycle;
+    check(responses == 2 && response[0] === RespOkay && response[1] === RespOkay, $sformatf(
+          "PUSH and ABORT %03h written back to back: %0d responses, %0d and %0d", value, responses,
+          response[0], response[1]));
+    ctl_line++;
+    pushes++;
+    ctl_jobs_pushed++;
+    for (int job = 0; job < pushes; job++) begin
+      if ((value[8] || job_tag[job] == int'(value[7:0])) && abort_cycle[job] < 0 && !ctl_invalid(job)) begin
+        abort_cycle[job] = cycle;
+      end
+    end
+    ctl_abort_cycle = cycle;
+    $display("%0d: job %0d pushed and ABORT %03h offered %0d cycles after the push", cycle, pushes,
+             value, gap);
+  endtask
+
+  // index of a job by its tag, for tags that one job carries
+  function automatic int ctl_job(input int tag);
+    if (!job_of_tag.exists(tag)) $fatal(1, "the case has no job of tag %02x", tag);
+    return job_of_tag[tag];
+  endfunction
+
+  // the aborted job of a scenario: its record, its stop and the interrupt
+  task automatic ctl_finish_processed(input int job, input int passes, input string what);
+    int failure = ctl_abort_cycle;
+    ctl_wait_record(job);
+    release m_axis_bits_tready;
+    ctl_check_stopped(job, failure, 1'b1, passes, what);
+    ctl_record_irq(1'b1, {"after a job ", what});
+  endtask
+
+  // a clean job: pushed, its blocks sent, its record and packets as the model's
+  task automatic ctl_clean_job(input int job, input string what);
+    ctl_play_job();
+    ctl_send_blocks(job, 1'b1, 1'b1);
+    ctl_clean_record(job);
+    ctl_record_irq(1'b0, {"after ", what});
+  endtask
+
+  // abort in every state a job passes through, each followed by clean jobs
+  task automatic ctl_abort_test();
+    int waited;
+    int passes;
+    int iteration;
+    int job;
+    int answer;
+    logic [31:0] data;
+    logic [31:0] word1;
+    logic [31:0] word2;
+    logic [1:0] response;
+    int first_clean = ctl_job(8'h10);
+    int second_clean = ctl_job(8'h11);
+    int untaken = ctl_job(8'h12);
+    int bound = ctl_job(8'h13);
+    int take_sweep = ctl_job(8'h60);
+    int invalid_sweep = ctl_job(8'h68);
+    int take_attempt = ctl_job(8'h70);
+    int saved_gaps;
+    int hits = 0;
+    int pushed_at;
+    int take_offset[CtlTakeAttempts];
+    logic [57:0] held_beat;
+    int held_owner;
+    int after_sweeps = ctl_job(8'h14);
+    int in_antennas = ctl_job(8'h15);
+    int two_antennas = ctl_job(8'h16);
+    int in_estimates = ctl_job(8'h17);
+    int other_slot = ctl_job(8'h44);
+    int held = ctl_job(8'h18);
+    int waiting = ctl_job(8'h19);
+    int long_prefix = ctl_job(8'h1a);
+    int last_beat = ctl_job(8'h45);
+    int after_last_beat = ctl_job(8'h46);
+    int front = ctl_job(8'h1b);
+    int pass = ctl_job(8'h1d);
+    int decoding = ctl_job(8'h1f);
+    int every = ctl_job(8'h21);
+    int on_time = ctl_job(8'h27);
+    int shared = ctl_job(8'h28) - 1;
+    int retired = ctl_job(8'h29);
+    int invalid = ctl_job(8'h2a);
+    int last = ctl_job(8'h2b);
+    if (job_count != 61) $fatal(1, "the abort test needs a case of 61 jobs");
+    for (int user = 0; user < 2; user++) begin
+      if (!aborted_start.exists(8 * job_tag[decoding] + user) ||
+          packet_words[aborted_start[8*job_tag[decoding]+user]][15:12] != 4'd1) begin
+        $fatal(1, "the abort test needs users 0 and 1 of job tag %02x released in iteration 1",
+               job_tag[decoding]);
+      end
+    end
+
+    // jobs that end before they are processed
+    ctl_expect_unprocessed(untaken, PFD_ST_ABORTED, 1'b1);
+    ctl_expect_unprocessed(bound, PFD_ST_ABORTED, 1'b1);
+    for (int index = 0; index < 6; index++) begin
+      ctl_expect_unprocessed(take_sweep + index, PFD_ST_ABORTED, 1'b1);
+    end
+    for (int index = 0; index < 3 * CtlTakeAttempts; index++) begin
+      ctl_expect_unprocessed(take_attempt + index, PFD_ST_ABORTED, 1'b1);
+    end
+    ctl_expect_unprocessed(in_antennas, PFD_ST_ABORTED, 1'b1);
+    ctl_expect_unprocessed(in_estimates, PFD_ST_ABORTED, 1'b1);
+    ctl_expect_unprocessed(waiting, PFD_ST_ABORTED, 1'b0);
+    for (int index = 1; index <= 4; index++) ctl_expect_unprocessed(every + index, PFD_ST_ABORTED, 1'b1);
+    ctl_expect_unprocessed(shared, PFD_ST_ABORTED, 1'b1);
+    ctl_expect_unprocessed(shared + 2, PFD_ST_ABORTED, 1'b1);
+    for (int index = 0; index < 4; index++) begin
+      check(ctl_invalid(invalid_sweep + index), "the jobs of the INVALID sweep must be INVALID");
+    end
+    check(ctl_invalid(every + 5) && ctl_invalid(invalid), "jobs of the case must be INVALID");
+
+    // the job aborted at its last input beat is either stopped in reception or processed once
+    ctl_expect_processed_failure(last_beat, PFD_ST_ABORTED, 1'b0);
+
+    ctl_start(CtlRecordIrqs);
+
+    // not yet taken: two bound jobs wait for their blocks ahead of it
+    ctl_play_job();
+    ctl_play_job();
+    ctl_play_job();
+    repeat (SettleCycles) @(negedge clk);
+    read_expect(AddrStatus, 32'd3, 32'h0000_001f, "queue with two bound jobs and one behind them");
+`ifndef TB_TOP_NO_TAPS
+    check(taken_jobs.size() == 2, $sformatf(
+          "%0d jobs taken, the third must wait behind two bound jobs", taken_jobs.size()));
+`endif
+    ctl_abort(9'(job_tag[untaken]));
+    repeat (SettleCycles) @(negedge clk);
+    check(records_got == 0, "a record left before the first job's blocks were sent");
+    ctl_send_blocks(first_clean, 1'b1, 1'b1);
+    ctl_send_blocks(second_clean, 1'b1, 1'b1);
+    ctl_clean_record(first_clean);
+    ctl_clean_record(second_clean);
+    ctl_wait_record(untaken);
+    ctl_record_irq(1'b1, "after a job aborted before it was taken");
+
+    // bound, and no block of it started
+    ctl_play_job();
+    repeat (SettleCycles) @(negedge clk);
+`ifndef TB_TOP_NO_TAPS
+    check(taken_jobs.size() == 3, $sformatf("%0d jobs taken, the fourth must be bound",
+                                            taken_jobs.size()));
+`endif
+    ctl_abort(9'(job_tag[bound]));
+    ctl_wait_record(bound);
+    ctl_record_irq(1'b1, "after a bound job aborted before its blocks");
+
+    // Aborts right behind a push, a few cycles after the take of the job, and the same with abort
+    // of every job and an INVALID job.
+    for (int index = 0; index < 6; index++) begin
+      job = take_sweep + index;
+      if (index < 3) begin
+        ctl_play_job(1'b1);
+        ctl_push_abort(9'(job_tag[job]), index);
+      end else begin
+        ctl_play_job();
+        repeat (index - 3) @(negedge clk);
+        write_expect(AddrAbort, 32'(job_tag[job]), 4'hf, RespOkay);
+      end
+      $display("%0d: job tag %02x: abort pulse at cycle %0d, last take at cycle %0d", cycle,
+               job_tag[job], ctl_abort_pulse, ctl_take_cycle);
+      ctl_wait_record(job);
+    end
+    for (int index = 0; index < 4; index++) begin
+      job = invalid_sweep + index;
+      if (index < 2) begin
+        ctl_play_job(1'b1);
+        ctl_push_abort(9'h100, index);
+      end else begin
+        ctl_play_job();
+        repeat (index - 2) @(negedge clk);
+        ctl_abort(9'h100);
+      end
+      $display("%0d: INVALID job tag %02x: abort pulse at cycle %0d, last take at cycle %0d",
+               cycle, job_tag[job], ctl_abort_pulse, ctl_take_cycle);
+      ctl_wait_record(job);
+    end
+    ctl_record_irq(1'b1, "after the aborts at the take");
+
+    // A job behind two bound jobs is taken when the first of them has its antennas. The last beat
+    // of those antennas is held back and sent with no gap, and the abort of the waiting job follows
+    // it by 2 to 7 cycles, so that one abort meets the take. Every job is aborted after each try.
+    for (int attempt = 0; attempt < CtlTakeAttempts; attempt++) begin
+      job = take_attempt + 3 * attempt;
+      ctl_play_job();
+      ctl_play_job();
+      ctl_send_blocks(job, 1'b1, 1'b0);
+      held_beat = port_beats[EstPort-1][port_beats[EstPort-1].size()-1];
+      held_owner = port_owner[EstPort-1][port_owner[EstPort-1].size()-1];
+      void'(port_beats[EstPort-1].pop_back());
+      void'(port_owner[EstPort-1].pop_back());
+      for (int port = 0; port < EstPort; port++) ctl_wait_port_idle(port);
+      ctl_play_job();
+      pushed_at = cycle;
+      repeat (SettleCycles) @(negedge clk);
+`ifndef TB_TOP_NO_TAPS
+      check(taken_jobs.size() > 0 && taken_jobs[taken_jobs.size()-1] == job + 1, $sformatf(
+            "job tag %02x taken with two bound jobs waiting for their antennas", job_tag[job+2]));
+`endif
+      saved_gaps = gap_percent;
+      gap_percent = 0;
+      port_beats[EstPort-1].push_back(held_beat);
+      port_owner[EstPort-1].push_back(held_owner);
+      repeat (2 + attempt) @(negedge clk);
+      write_expect(AddrAbort, 32'(job_tag[job+2]), 4'hf, RespOkay);
+      gap_percent = saved_gaps;
+      repeat (CtlDetectSlack) @(negedge clk);
+      take_offset[attempt] = ctl_take_cycle > pushed_at ? ctl_abort_pulse - ctl_take_cycle : -1;
+      $display("%0d: job tag %02x: abort pulse at cycle %0d, %s", cycle, job_tag[job+2],
+               ctl_abort_pulse, take_offset[attempt] < 0 ? "not taken" : $sformatf(
+               "taken %0d cycles before", take_offset[attempt]));
+      ctl_abort(9'h100);
+      job_last_beat[job] = -1;
+      for (int index = 0; index < 3; index++) ctl_wait_record(job + index);
+    end
+    // with the take a fixed number of cycles after the held beat, an abort that prevents the take
+    // one cycle before an abort that follows it met the cycle of the take
+    for (int attempt = 0; attempt < CtlTakeAttempts; attempt++) begin
+      if (take_offset[attempt] == 0 ||
+          (attempt > 0 && take_offset[attempt-1] < 0 && take_offset[attempt] == 1)) begin
+        hits++;
+      end
+    end
+`ifndef TB_TOP_NO_TAPS
+    check(hits > 0, "no abort met the cycle in which its job is taken");
+`endif
+    ctl_record_irq(1'b1, "after the aborts at a delayed take");
+    ctl_clean_job(after_sweeps, "the job after the aborts at the take");
+
+    // receiving: in mid-block on the antennas, with the estimates in
+    ctl_play_job();
+    ctl_send_blocks(in_antennas, 1'b0, 1'b1);
+    ctl_wait_port_idle(EstPort);
+    ctl_send_blocks(in_antennas, 1'b1, 1'b0);
+    ctl_wait_beats(0, 500);
+    ctl_abort(9'(job_tag[in_antennas]));
+    job_last_beat[in_antennas] = -1;
+    ctl_check_discard(in_antennas);
+    ctl_wait_record(in_antennas);
+    ctl_record_irq(1'b1, "after a job aborted in mid-block on the antennas");
+    ctl_clean_job(two_antennas, "a clean job on two antennas");
+
+    // Receiving: in mid-block on the estimates port, with the antennas in. The two jobs behind it
+    // are bound, the second on its sample slot, which the stop must leave alone.
+    ctl_play_job();
+    ctl_send_blocks(in_estimates, 1'b1, 1'b0);
+    for (int port = 0; port < EstPort; port++) ctl_wait_port_idle(port);
+    ctl_play_job();
+    ctl_play_job();
+    repeat (SettleCycles) @(negedge clk);
+`ifndef TB_TOP_NO_TAPS
+    check(taken_jobs.size() > 0 && taken_jobs[taken_jobs.size()-1] == held, $sformatf(
+          "job tag %02x not taken while the estimates of job tag %02x are awaited", job_tag[held],
+          job_tag[in_estimates]));
+`endif
+    ctl_send_blocks(in_estimates, 1'b0, 1'b1);
+    ctl_wait_beats(EstPort, 10000);
+    ctl_abort(9'(job_tag[in_estimates]));
+    job_last_beat[in_estimates] = -1;
+    ctl_check_discard(in_estimates);
+    ctl_wait_record(in_estimates);
+    ctl_record_irq(1'b1, "after a job aborted in mid-block on the estimates port");
+    ctl_send_blocks(other_slot, 1'b1, 1'b1);
+    ctl_clean_record(other_slot);
+    ctl_record_irq(1'b0, "after the clean job behind the one aborted in its estimates");
+
+    // reception ended, waiting behind a processed job whose packet m_axis_bits holds
+    ctl_play_job();
+    force m_axis_bits_tready = 1'b0;
+    ctl_send_blocks(held, 1'b1, 1'b1);
+    ctl_send_blocks(waiting, 1'b1, 1'b1);
+    waited = 0;
+    while (!sources_idle() && waited < CtlWaitLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    waited = 0;
+    do begin
+      axil_read(AddrStatus, data, response);
+      waited++;
+    end while (data[9] !== 1'b0 && waited < PollLimit);
+    repeat (1000) @(negedge clk);
+    axil_read(AddrStatus, data, response);
+    check(data[9] === 1'b0 && data[8] === 1'b1 && data[4:0] == 5'd2 && records_got == held, $sformatf(
+          "STATUS %h with %0d records: two jobs queued, one processing, none receiving expected",
+          data, records_got));
+    ctl_abort(9'(job_tag[waiting]));
+    repeat (SettleCycles) @(negedge clk);
+    check(records_got == held, "a record left while the job ahead held its packet");
+    release m_axis_bits_tready;
+    ctl_clean_record(held);
+    ctl_wait_record(waiting);
+    ctl_record_irq(1'b1, "after a job aborted while it waited for processing");
+    ctl_clean_job(long_prefix, "a clean job with a prefix of 128");
+
+    // answered within 16 cycles of the job's last input beat: stopped in reception, or processed
+    // for one iteration without a packet
+    ctl_play_job();
+    ctl_send_blocks(last_beat, 1'b1, 1'b0);
+    for (int port = 0; port < EstPort; port++) ctl_wait_port_idle(port);
+    ctl_send_blocks(last_beat, 1'b0, 1'b1);
+    ctl_wait_beats(EstPort, EstBeats);
+    ctl_abort(9'(job_tag[last_beat]));
+    answer = ctl_abort_cycle - job_last_beat[last_beat];
+    check(answer <= CtlLastBeatWindow, $sformatf(
+          "job tag %02x: abort answered %0d cycles after the last input beat, meant within %0d",
+          job_tag[last_beat], answer, CtlLastBeatWindow));
+`ifndef TB_TOP_NO_TAPS
+    waited = 0;
+    while (job_retire_cycle[last_beat] < 0 && waited < CtlWaitLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (job_retire_value[last_beat] == 0) begin
+      job_last_beat[last_beat] = -1;
+      u_taps.job_taps[last_beat] = 1'b0;
+    end
+`endif
+    ctl_wait_record(last_beat);
+    ctl_abort_fields(last_beat, 1, word1, word2);
+    if (record_words[last_beat][3] == 32'd0) begin
+      check(record_words[last_beat][1] == 32'(job_users[last_beat]) &&
+            record_words[last_beat][2] == 32'd0, $sformatf(
+            "job tag %02x stopped in reception %0d cycles after its last input beat: words 1 and 2 %h %h, expected %h 0",
+            job_tag[last_beat], answer, record_words[last_beat][1], record_words[last_beat][2],
+            job_users[last_beat]));
+    end else begin
+      check(record_words[last_beat][1] == word1 && record_words[last_beat][2] == word2, $sformatf(
+            "job tag %02x processed after an abort %0d cycles after its last input beat: words 1 and 2 %h %h, expected %h %h",
+            job_tag[last_beat], answer, record_words[last_beat][1], record_words[last_beat][2],
+            word1, word2));
+    end
+    check(ctl_headers_of(last_beat) == 0, $sformatf(
+          "job tag %02x sent a packet after an abort before any decision", job_tag[last_beat]));
+    $display("MEASURE job tag %02x: abort answered %0d cycles after the last input beat, record %h %h %h",
+             job_tag[last_beat], answer, record_words[last_beat][1], record_words[last_beat][2],
+             record_words[last_beat][3]);
+    ctl_record_irq(1'b1, "after a job aborted at its last input beat");
+    ctl_clean_job(after_last_beat, "the job after the one aborted at its last input beat");
+
+    // processed, before its first pass
+    ctl_play_job();
+    ctl_send_blocks(front, 1'b1, 1'b1);
+    ctl_wait_processing(front);
+    repeat (300) @(negedge clk);
+`ifndef TB_TOP_NO_TAPS
+    check(ctl_job_passes(front) == 0, $sformatf(
+          "job tag %02x: %0d passes before the abort meant for its front transform", job_tag[front],
+          ctl_job_passes(front)));
+    iteration = 1;
+`else
+    iteration = 0;
+`endif
+    force m_axis_bits_tready = 1'b1;
+    ctl_abort_processed(front, 9'(job_tag[front]), iteration);
+    // the job runs the first iteration that it has not begun
+    passes = ctl_job_passes(front) == 0 ? 1 : ctl_job_passes(front);
+    ctl_finish_processed(front, passes, "aborted before its first pass");
+    ctl_clean_job(front + 1, "the job after the one aborted before its first pass");
+
+    // processed, at position 300 of its second frequency pass
+    ctl_play_job();
+    ctl_send_blocks(pass, 1'b1, 1'b1);
+    ctl_wait_pass(pass, 2, 300);
+    iteration = ctl_job_passes(pass);
+    force m_axis_bits_tready = 1'b1;
+    ctl_abort_processed(pass, 9'(job_tag[pass]), iteration);
+    passes = ctl_job_passes(pass);
+    ctl_finish_processed(pass, passes, "aborted in its second frequency pass");
+    ctl_clean_job(pass + 1, "the job after the one aborted in a frequency pass");
+
+    // processed, in its first decoder pass, with the packet of a released user on m_axis_bits
+    ctl_play_job();
+    force m_axis_bits_tready = 1'b1;
+    ctl_send_blocks(decoding, 1'b1, 1'b1);
+    waited = 0;
+    while (ctl_headers_of(decoding) == 0 && records_got <= decoding && waited < CtlWaitLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(ctl_headers_of(decoding) > 0, $sformatf("job tag %02x sent no packet", job_tag[decoding]));
+    iteration = ctl_job_passes(decoding);
+    ctl_abort_processed(decoding, 9'(job_tag[decoding]), iteration);
+    passes = ctl_job_passes(decoding);
+    ctl_finish_processed(decoding, passes, "aborted in its decoder pass");
+    check(job_packets_got[decoding] >= 1, $sformatf(
+          "job tag %02x: the packet on m_axis_bits at the abort did not complete", job_tag[decoding]));
+    ctl_clean_job(decoding + 1, "the job after the one aborted in its decoder pass");
+
+    // every job, with one processed, one receiving, two bound, one not taken and one INVALID
+    ctl_play_job();
+    ctl_send_blocks(every, 1'b1, 1'b1);
+    ctl_play_job();
+    ctl_send_blocks(every + 1, 1'b1, 1'b1);
+    for (int index = 2; index <= 5; index++) ctl_play_job();
+    ctl_wait_beats(EstPort, 12000);
+    if (ctl_pass_start >= 0 && cycle - ctl_pass_start < CtlPassMargin) begin
+      repeat (CtlPassMargin) @(negedge clk);
+    end
+    iteration = ctl_job_passes(every);
+`ifndef TB_TOP_NO_TAPS
+    check(iteration > 0, $sformatf("job tag %02x is not in its passes at the abort of every job",
+                                   job_tag[every]));
+`endif
+    force m_axis_bits_tready = 1'b1;
+    ctl_abort_processed(every, 9'h100, iteration);
+    passes = ctl_job_passes(every);
+    job_last_beat[every+1] = -1;
+    ctl_check_discard(every + 1);
+    for (int index = 0; index <= 5; index++) ctl_wait_record(every + index);
+    ctl_finish_processed(every, passes, "aborted with every job");
+
+    // the next block: 8 users, caps of 8, on time and bit-exact
+    ctl_play_job();
+    ctl_send_blocks(on_time, 1'b1, 1'b1);
+    ctl_clean_record(on_time);
+    $display("MEASURE job tag %02x after the abort of every job: status record +%0d after the last input beat",
+             job_tag[on_time], status_first_valid[on_time] - job_last_beat[on_time]);
+    check(job_last_beat[on_time] >= 0 &&
+          status_first_valid[on_time] - job_last_beat[on_time] <= CtlEightIterations, $sformatf(
+          "job tag %02x: status record %0d cycles after the last input beat, target %0d",
+          job_tag[on_time], status_first_valid[on_time] - job_last_beat[on_time], CtlEightIterations));
+    ctl_record_irq(1'b0, "after the clean job with caps of 8");
+
+    // a tag that two jobs carry: one bound, one not taken, and a bound job between them
+    ctl_play_job();
+    ctl_play_job();
+    ctl_play_job();
+    repeat (SettleCycles) @(negedge clk);
+`ifndef TB_TOP_NO_TAPS
+    check(taken_jobs.size() > 0 && taken_jobs[taken_jobs.size()-1] == shared + 1, $sformatf(
+          "the last job taken is %0d, expected the bound job between the two of tag %02x",
+          taken_jobs.size() > 0 ? taken_jobs[taken_jobs.size()-1] : -1, job_tag[shared]));
+`endif
+    ctl_abort(9'(job_tag[shared]));
+    ctl_send_blocks(shared + 1, 1'b1, 1'b1);
+    ctl_wait_record(shared);
+    ctl_clean_record(shared + 1);
+    ctl_wait_record(shared + 2);
+    ctl_record_irq(1'b1, "after two jobs of one tag were aborted");
+
+    // an INVALID job, a tag that no job carries, and a retired job whose record is held
+    ctl_play_job();
+    ctl_play_job();
+    ctl_abort(9'(job_tag[invalid]));
+    ctl_abort(9'h0ee);
+    status_limit = retired;
+    ctl_send_blocks(retired, 1'b1, 1'b1);
+    waited = 0;
+`ifndef TB_TOP_NO_TAPS
+    while (job_retire_cycle[retired] < 0 && waited < CtlWaitLimit) begin
+`else
+    while (!(job_packets_got[retired] == job_packets_expected[retired] && m_axis_status_tvalid) &&
+           waited < CtlWaitLimit) begin
+`endif
+      @(negedge clk);
+      waited++;
+    end
+    repeat (SettleCycles) @(negedge clk);
+    check(m_axis_status_tvalid === 1'b1 && records_got == retired, $sformatf(
+          "job tag %02x: record not held on m_axis_status after its retirement", job_tag[retired]));
+    ctl_abort(9'(job_tag[retired]));
+    repeat (SettleCycles) @(negedge clk);
+    status_limit = -1;
+    ctl_clean_record(retired);
+    ctl_wait_record(invalid);
+    ctl_record_irq(1'b1, "after an INVALID record");
+    ctl_clean_job(last, "the last clean job");
+
+    ctl_records_end();
+  endtask
+
+  // The processing watchdog: a zero limit and a changed limit that must not expire with
+  // m_axis_bits stalled, an expiry with m_axis_bits stalled, and a run in which nothing expires.
+  task automatic ctl_watchdog_test();
+    int stalled_at;
+    int released_at;
+    int waited;
+    int quiet = ctl_job(8'h2f);
+    int expiry = ctl_job(8'h30);
+    logic [31:0] data;
+    logic [1:0] response;
+    if (job_count != 6) $fatal(1, "the watchdog test needs a case of six jobs");
+    ctl_expect_processed_failure(expiry, PFD_ST_WATCHDOG, 1'b1);
+
+    ctl_start(CtlRecordIrqs);
+
+    // limit zero, then a limit that is changed before it is reached: no expiry
+    ctl_play_job();
+    force m_axis_bits_tready = 1'b0;
+    ctl_send_blocks(quiet, 1'b1, 1'b1);
+    waited = 0;
+    while (ctl_headers_of(quiet) == 0 && waited < CtlWaitLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (CtlWatchdogStall / 2) @(negedge clk);
+    write_expect(AddrWatchdog, 32'(CtlProcessingLimit), 4'hf, RespOkay);
+    repeat (CtlProcessingLimit * 3 / 4) @(negedge clk);
+    write_expect(AddrWatchdog, 32'(CtlProcessingLimit + 8), 4'hf, RespOkay);
+    repeat (CtlProcessingLimit * 3 / 4) @(negedge clk);
+    read_expect(AddrStatus, 32'h0000_0101, 32'h0000_031f, "STATUS with the first packet held");
+    release m_axis_bits_tready;
+    ctl_clean_record(quiet);
+    ctl_record_irq(1'b0, "after the job whose watchdog limit was zero and then changed");
+    write_expect(AddrWatchdog, 32'(CtlProcessingLimit), 4'hf, RespOkay);
+    read_expect(AddrWatchdog, 32'(CtlProcessingLimit), 32'hffff_ffff, "WATCHDOG after a write");
+
+    // both users decoded with the first packet held on m_axis_bits until long after the expiry
+    ctl_play_job();
+    force m_axis_bits_tready = 1'b0;
+    ctl_send_blocks(expiry, 1'b1, 1'b1);
+    waited = 0;
+    while (ctl_headers_of(expiry) == 0 && waited < CtlWaitLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(ctl_headers_of(expiry) == 1, $sformatf("job tag %02x: %0d packet headers at the stall",
+                                                 job_tag[expiry], ctl_headers_of(expiry)));
+    stalled_at = cycle;
+    repeat (CtlWatchdogStall) @(negedge clk);
+`ifndef TB_TOP_NO_TAPS
+    check(job_retire_cycle[expiry] < 0, $sformatf(
+          "job tag %02x retired at cycle %0d with its packet in flight held", job_tag[expiry],
+          job_retire_cycle[expiry]));
+`endif
+    check(records_got == expiry, "a record left with the packet in flight held");
+    read_expect(AddrStatus, 32'h0000_0101, 32'h0000_031f, "STATUS with the packet in flight held");
+    released_at = cycle;
+    release m_axis_bits_tready;
+    ctl_wait_record(expiry);
+    check(job_packets_got[expiry] == 1 && ctl_headers_of(expiry) == 1, $sformatf(
+          "job tag %02x: %0d packets started and %0d completed, only the one in flight may",
+          job_tag[expiry], ctl_headers_of(expiry), job_packets_got[expiry]));
+    check(job_last_bits[expiry] > released_at, $sformatf(
+          "job tag %02x: its packet completed at cycle %0d, before m_axis_bits resumed at %0d",
+          job_tag[expiry], job_last_bits[expiry], released_at));
+    ctl_check_stopped(expiry, stalled_at, 1'b0, -1, "stalled by m_axis_bits");
+`ifndef TB_TOP_NO_TAPS
+    check(job_retire_cycle[expiry] > job_last_bits[expiry], $sformatf(
+          "job tag %02x retired at cycle %0d, before its packet in flight left at cycle %0d",
+          job_tag[expiry], job_retire_cycle[expiry], job_last_bits[expiry]));
+`endif
+    ctl_record_irq(1'b1, "after the WATCHDOG record");
+    ctl_clean_job(expiry + 1, "the job behind the WATCHDOG one");
+
+    // both watchdogs on and nothing expiring: jobs back to back, 8 users with caps of 8 first
+    write_expect(AddrTimeout, 32'(CtlInputLimit), 4'hf, RespOkay);
+    read_expect(AddrTimeout, 32'(CtlInputLimit), 32'hffff_ffff, "TIMEOUT after a write");
+    for (int job = expiry + 2; job < job_count; job++) begin
+      ctl_play_job();
+      ctl_send_blocks(job, 1'b1, 1'b1);
+    end
+    for (int job = expiry + 2; job < job_count; job++) ctl_clean_record(job);
+    ctl_record_irq(1'b0, "after jobs under both watchdogs");
+    read_expect(AddrWatchdog, 32'(CtlProcessingLimit), 32'hffff_ffff, "WATCHDOG at the end");
+
+    ctl_records_end();
+  endtask
+
   task automatic ctl_main();
     string name;
     ctl_index_blocks();
@@ -1048,6 +2119,8 @@
       "registers": ctl_register_test();
       "parity": ctl_parity_test();
       "perm-rebuild": ctl_perm_rebuild_test();
+      "abort": ctl_abort_test();
+      "watchdog": ctl_watchdog_test();
       default: $fatal(1, "no test %s", ctl_test);
     endcase
     check(packet_now.size() == 0, $sformatf("%0d words of an unfinished packet", packet_now.size()));
