@@ -340,7 +340,8 @@ PAYLOAD_BITS = {bt.QPSK: bt.QPSK_PAYLOAD_BITS, bt.QAM16: bt.QAM_PAYLOAD_BITS}
 
 # whole jobs
 
-ADDR = {"CTRL": 0x004, "STATUS": 0x008, "IRQ_STATUS": 0x00C, "ABORT": 0x014, "DESC0": 0x020, "DESC1": 0x024,
+ADDR = {"CTRL": 0x004, "STATUS": 0x008, "IRQ_STATUS": 0x00C, "ABORT": 0x014, "TIMEOUT": 0x018,
+        "WATCHDOG": 0x01C, "DESC0": 0x020, "DESC1": 0x024,
         "DESC2": 0x028, "PUSH": 0x038, "PIVOT_FLOOR": 0x040, "PERM_CTRL": 0x050, "PERM_DATA": 0x054,
         "PERM_COMMIT": 0x058, "PERM_VALID": 0x05C, "CNT_JOBS": 0x070, "CNT_CRC_FAIL": 0x074,
         "CNT_PIVOT": 0x078, "CNT_SAT": 0x07C}
@@ -514,24 +515,102 @@ def register_line(kind, *fields):
     return f"{kind} {fields[0]:03x} {' '.join(format(f, 'x') for f in fields[1:])}"
 
 
-def stream_lines(samples_with_prefix, number, truncate=None, bad_check=False):
-    """Antenna beats as 'tdata tuser tlast' lines."""
-    count = samples_with_prefix.re.shape[0] if truncate is None else truncate
-    lines = []
-    for j in range(count):
-        tdata = word([(samples_with_prefix.re[j], 16), (samples_with_prefix.im[j], 16)])
-        tuser = (bt.start_tuser(number) ^ (int(bad_check) << 17)) if j == 0 else 0
-        lines.append(f"{tdata} {tuser:07x} {int(j == count - 1)}")
-    return lines
+def antenna_words(samples_with_prefix):
+    return [word([(samples_with_prefix.re[j], 16), (samples_with_prefix.im[j], 16)])
+            for j in range(samples_with_prefix.re.shape[0])]
 
 
-def estimate_lines(h, eh, n0, number):
-    lines = [f"{word([(n0, 20), (eh, 4)])} {bt.start_tuser(number):07x} 0"]
+def estimate_words(h, eh, n0):
+    words = [word([(n0, 20), (eh, 4)])]
     for k in range(bt.N):
         for u in range(bt.NU):
             for a in range(bt.NA):
-                last = int(k == bt.N - 1 and u == bt.NU - 1 and a == bt.NA - 1)
-                lines.append(f"{word([(h.re[k, u, a], 12), (h.im[k, u, a], 12)])} 0000000 {last}")
+                words.append(word([(h.re[k, u, a], 12), (h.im[k, u, a], 12)]))
+    return words
+
+
+def block_lines(words, number, owner=-1, counted=None, tlast=True, bad_check=False):
+    """Beats 'tdata tuser tlast owner' of one block; the first `counted` beats count for job `owner`."""
+    counted = len(words) if counted is None else counted
+    lines = []
+    for j, data in enumerate(words):
+        tuser = (bt.start_tuser(number) ^ (int(bad_check) << 17)) if j == 0 else 0
+        last = int(tlast and j == len(words) - 1)
+        lines.append(f"{data} {tuser:07x} {last} {owner if owner >= 0 and j < counted else -1}")
+    return lines
+
+
+def random_words(rng, count, width):
+    return [format(int(v), "x") for v in rng.integers(0, 1 << width, count)]
+
+
+# injections of one job: the expected status and what each input port carries
+FAILS_BEFORE_PROCESSING = {
+    "short_antenna": "MALFORMED", "cut_antenna": "MALFORMED", "long_antenna": "MALFORMED",
+    "short_estimates": "MALFORMED", "long_estimates": "MALFORMED",
+    "missing_antenna": "MISSING", "missing_estimates": "MISSING", "bad_check": "MISSING",
+    "timeout_antenna": "TIMEOUT", "timeout_stop": "TIMEOUT", "timeout_estimates": "TIMEOUT",
+    "abort_queued": "ABORTED", "abort_receiving": "ABORTED"}
+DECODED = ("none", "stale_block", "abort")
+HOLDS_LATER_JOBS = ("timeout_antenna", "timeout_stop", "timeout_estimates")
+EST_PORT = bt.NA
+
+
+def port_list(value):
+    return [int(p) for p in value] if isinstance(value, list) else [int(value)]
+
+
+def job_port_lines(settings, index, valid, block, h, n0, number, extra_rng, rng):
+    """Lines of every input port for one job, estimates last; owner -1 where no job binds the beats."""
+    inject = settings.get("inject", "none")
+    antennas = settings["antennas_mask"]
+    length = block["prefix"] + bt.N
+    bound = valid and inject != "abort_queued"
+    lines = {}
+    for a in range(bt.NA + 1):
+        if a < bt.NA:
+            if (antennas >> a) & 1:
+                words = antenna_words(block["streams"][a])
+            else:
+                noise = rng.integers(-2000, 2000, (2, bt.N + block["prefix"]))
+                words = antenna_words(bt.Cx(noise[0], noise[1]))
+        else:
+            words = estimate_words(h, block["eh"], n0)
+        used = a == EST_PORT or (antennas >> a) & 1
+        owner = index if bound and used else -1
+        counted = len(words)
+        tlast = True
+        bad_check = inject == "bad_check" and a in port_list(settings.get("bad_port", 0))
+        port_lines = []
+        if inject == "stale_block" and a in port_list(settings.get("stale_port", 0)):
+            stale = (number - int(settings.get("stale_offset", 2))) & 0xFFFF
+            width = 24 if a == EST_PORT else 32
+            port_lines += block_lines(random_words(extra_rng, len(words), width), stale)
+        if inject == "short_antenna" and a == int(settings.get("short_port", 0)):
+            words = words[:block["prefix"] + int(settings.get("short_length", 500))]
+            counted = len(words)
+        if inject == "cut_antenna" and a == int(settings.get("cut_port", 0)):
+            words = words[:block["prefix"] + int(settings.get("cut_length", 700))]
+            counted, tlast = len(words), False
+        if inject == "long_antenna" and a == int(settings.get("long_port", 0)):
+            words = words + random_words(extra_rng, int(settings.get("extra_beats", 37)), 32)
+        if inject == "short_estimates" and a == EST_PORT:
+            words = words[:int(settings.get("short_length", 20000))]
+            counted = len(words)
+        if inject == "long_estimates" and a == EST_PORT:
+            words = words + random_words(extra_rng, int(settings.get("extra_beats", 50)), 24)
+        if inject == "timeout_stop" and a == int(settings.get("timeout_port", 0)):
+            words = words[:int(settings.get("stop_length", 300))]
+            counted, tlast = len(words), False
+        skip = (inject == "missing_antenna" and a == int(settings.get("missing_port", 0))
+                or inject == "missing_estimates" and a == EST_PORT
+                or inject == "timeout_antenna" and a == int(settings.get("timeout_port", 0))
+                or inject == "timeout_estimates" and a == EST_PORT)
+        if bad_check:
+            owner = -1
+        if not skip:
+            port_lines += block_lines(words, number, owner, counted, tlast, bad_check)
+        lines[a] = port_lines
     return lines
 
 
@@ -603,17 +682,94 @@ def write_qam_taps(user_folder, user):
         write_lines(user_folder / "vbar_spectrum.hex", position_beats(user["vbar_spectrum"], 16))
 
 
+RANDOM_KINDS = {"none": 6, "stale_block": 1, "invalid": 3, "short_antenna": 1, "cut_antenna": 1,
+                "long_antenna": 1, "short_estimates": 1, "long_estimates": 1, "missing_antenna": 1,
+                "missing_estimates": 1, "bad_check": 1, "timeout_antenna": 1, "timeout_stop": 1,
+                "timeout_estimates": 1, "abort_queued": 1, "abort_receiving": 1, "abort": 2}
+
+# kinds whose port waits for the next job's start beat or for the watchdog, so a clean job follows
+NEEDS_CLEAN_NEXT = ("cut_antenna", "missing_antenna", "missing_estimates", "bad_check") + HOLDS_LATER_JOBS
+
+
+def random_error_jobs(spec, defaults, first_tag, first_block):
+    """Jobs drawn on a fixed seed: clean jobs, INVALID descriptors, framing errors, timeouts and aborts."""
+    rng = np.random.default_rng(int(spec["seed"]))
+    count = int(spec["jobs"])
+    kinds = dict(RANDOM_KINDS)
+    if not spec.get("timeouts", True):
+        for kind in HOLDS_LATER_JOBS:
+            kinds.pop(kind)
+    names = sorted(kinds)
+    weights = np.array([kinds[n] for n in names], dtype=float)
+    jobs = []
+    previous = "none"
+    bound_before = 0
+    for index in range(count):
+        job = {"tag": (first_tag + index) & 0xFF, "block": (first_block + 4 * index) & 0xFFFF}
+        users = [int(u) for u in rng.choice(4, size=int(rng.integers(1, 4)), replace=False)]
+        job["users"] = hex(sum(1 << u for u in users))
+        job["antennas"] = ["0xf", "0xf", "0x5", "0xb"][int(rng.integers(0, 4))]
+        job["caps"] = int(rng.integers(1, 4))
+        job["prefix"] = int(rng.choice([16, 64, 128]))
+        used = [a for a in range(bt.NA) if (int(job["antennas"], 16) >> a) & 1]
+        if previous in NEEDS_CLEAN_NEXT or index == count - 1:
+            kind = "none"
+        else:
+            kind = names[int(rng.choice(len(names), p=weights / weights.sum()))]
+            if kind == "abort_queued" and bound_before < 2:
+                kind = "none"
+        port = int(rng.choice(used))
+        if kind == "invalid":
+            flaw = int(rng.integers(0, 4))
+            if flaw == 0:
+                job["caps"] = [9, 9, 9, 9, 0, 0, 0, 0][int(rng.integers(0, 8))]
+            elif flaw == 1:
+                job["prefix"] = int(rng.choice([8, 15, 129, 200]))
+            elif flaw == 2 and len(users) > 1:
+                job["banks"] = [0, 0, 0, 0]
+            else:
+                job["users"] = "0x00"
+        elif kind != "none":
+            job["inject"] = kind
+        if kind in ("short_antenna", "cut_antenna", "long_antenna", "missing_antenna", "timeout_antenna",
+                    "timeout_stop", "stale_block"):
+            key = {"short_antenna": "short_port", "cut_antenna": "cut_port", "long_antenna": "long_port",
+                   "missing_antenna": "missing_port", "timeout_antenna": "timeout_port",
+                   "timeout_stop": "timeout_port", "stale_block": "stale_port"}[kind]
+            job[key] = port if kind != "stale_block" else int(rng.integers(0, bt.NA + 1))
+        if kind in ("short_antenna", "cut_antenna"):
+            job["short_length" if kind == "short_antenna" else "cut_length"] = int(rng.integers(1, bt.N))
+        if kind in ("long_antenna", "long_estimates"):
+            job["extra_beats"] = int(rng.integers(1, 200))
+        if kind == "short_estimates":
+            job["short_length"] = int(rng.integers(2, 1 + bt.N * bt.NU * bt.NA))
+        if kind == "timeout_stop":
+            if rng.integers(0, 2):
+                job["timeout_port"] = EST_PORT
+                job["stop_length"] = int(rng.integers(1, bt.N * bt.NU * bt.NA))
+            else:
+                job["stop_length"] = int(rng.integers(1, bt.N))
+        if kind == "bad_check":
+            job["bad_port"] = [port] if rng.integers(0, 2) else [EST_PORT]
+        if kind != "invalid" and kind != "abort_queued":
+            bound_before += 1
+        jobs.append(job)
+        previous = kind
+    return jobs
+
+
 def generate_top(case, seed, out):
     rng = np.random.default_rng(seed)
+    extra_rng = np.random.default_rng([seed, 7])
     defaults = case.get("defaults", {})
     floor = max(int(case.get("pivot_floor", 64)), bt.FLOOR_MIN)
     writes = []
-    ports = {a: [] for a in range(bt.NA)}
-    estimates = []
+    ports = {a: [] for a in range(bt.NA + 1)}
     bits = []
     status = []
     summary = []
     job_lines = []
+    holds = []
     aborted_packets = {}
     counters = {"jobs": 0, "crc_fail": 0, "pivot": 0, "sat": 0}
     counters_known = True
@@ -622,16 +778,28 @@ def generate_top(case, seed, out):
 
     writes.append(("W", ADDR["PIVOT_FLOOR"], int(case.get("pivot_floor", 64))))
     writes.append(("W", ADDR["CTRL"], 1))
+    if "timeout" in case:
+        writes.append(("W", ADDR["TIMEOUT"], int(case["timeout"])))
+        writes.append(("R", ADDR["TIMEOUT"], 0xFFFFFFFF, int(case["timeout"])))
     if case.get("bank_checks", False):
         bank_checks(rng, writes, bank_state)
 
-    for job in case["jobs"]:
+    jobs = list(case.get("jobs", []))
+    if "random_errors" in case:
+        jobs += random_error_jobs(case["random_errors"], defaults, int(case["random_errors"].get("first_tag", 0x40)),
+                                  int(case["random_errors"].get("first_block", 3000)))
+    queued_aborts = [int(job["tag"]) for job in jobs if job.get("inject") == "abort_queued"
+                     and (job.get("abort_after_pushes", False) or "random_errors" in case)]
+    hold = 0
+    for index, job in enumerate(jobs):
         settings = job_settings(job, defaults)
         users = settings["users_mask"]
         antennas = settings["antennas_mask"]
         tag = int(settings["tag"])
         number = int(settings["block"]) & 0xFFFF
         inject = settings.get("inject", "none")
+        if inject not in DECODED and inject not in FAILS_BEFORE_PROCESSING:
+            raise SystemExit(f"job {tag}: unknown injection {inject}")
 
         # permutation banks
         tables = {}
@@ -649,11 +817,17 @@ def generate_top(case, seed, out):
                     writes.append(("P", ADDR["STATUS"], 1 << 16, 0))
                     bank_state[bank] = (True, kind)
                 tables[u] = loaded_banks[bank]
+
+        # the queue holds 16 jobs, so a later push waits for a record (registers played beside the blocks)
+        if index >= 16:
+            writes.append(("S", "records", index - 15))
         job_writes = descriptor_writes(settings)
         writes.extend(("W", address, value) for address, value in job_writes[:-1])
         register_steps(settings.get("before_push", []), writes, bank_state, rng, loaded_banks)
         writes.append(("W",) + job_writes[-1])
         register_steps(settings.get("after_push", []), writes, bank_state, rng, loaded_banks)
+        if index == len(jobs) - 1 and queued_aborts:
+            register_steps([{"abort": queued_aborts}], writes, bank_state, rng, loaded_banks)
         valid = descriptor_valid(settings)
 
         # block
@@ -672,20 +846,14 @@ def generate_top(case, seed, out):
                 h.im[k, int(u), :] = 0
         send = settings.get("send_blocks", True) and inject != "abort_queued"
         if send:
-            for a in range(bt.NA):
-                if (antennas >> a) & 1:
-                    stream = block["streams"][a]
-                else:
-                    noise = rng.integers(-2000, 2000, (2, bt.N + block["prefix"]))
-                    stream = bt.Cx(noise[0], noise[1])
-                truncate = None
-                if inject == "short_antenna" and a == int(settings.get("short_port", 0)):
-                    truncate = block["prefix"] + int(settings.get("short_length", 500))
-                if inject == "missing_antenna" and a == int(settings.get("missing_port", 0)):
-                    continue
-                bad_check = inject == "bad_check" and a == int(settings.get("bad_port", 0))
-                ports[a].extend(stream_lines(stream, number, truncate, bad_check))
-            estimates.extend(estimate_lines(h, block["eh"], n0, number))
+            job_ports = job_port_lines(settings, index, valid, block, h, n0, number, extra_rng, rng)
+            for a, lines in job_ports.items():
+                ports[a].extend(lines)
+                if hold > 0:
+                    holds.extend(f"{a:x} {int(line.split()[1], 16) >> 1 & 0xFFFF:04x} {hold:x}"
+                                 for line in lines if int(line.split()[1], 16) & 1)
+        if inject in HOLDS_LATER_JOBS and valid:
+            hold = index + 1
 
         job_lines.append(f"{tag:02x} {number:04x} {users:02x} {antennas:x} {settings['prefix']:02x} {inject}")
         word0 = tag | number << 16
@@ -694,15 +862,11 @@ def generate_top(case, seed, out):
             summary.append(f"job {tag}: INVALID")
             counters["jobs"] += 1
             continue
-        if inject == "abort_queued":
-            status.append((word0 | STATUS_CODES["ABORTED"] << 8, users, 0, 0, [0xFFFFFFFF, 0xFF, 0, 0]))
-            summary.append(f"job {tag}: aborted before it binds")
-            counters["jobs"] += 1
-            continue
-        if inject in ("short_antenna", "missing_antenna", "bad_check"):
-            code = STATUS_CODES["MALFORMED"] if inject == "short_antenna" else STATUS_CODES["MISSING"]
-            status.append((word0 | code << 8, users, 0, 0, [0xFFFFFFFF, 0xFF, 0, 0]))
-            summary.append(f"job {tag}: {inject}")
+        if inject in FAILS_BEFORE_PROCESSING:
+            # a job that fails before it is processed reports zero CRC, pivot and iteration fields
+            code = STATUS_CODES[FAILS_BEFORE_PROCESSING[inject]]
+            status.append((word0 | code << 8, users, 0, 0, [0xFFFFFFFF] * 3 + [0]))
+            summary.append(f"job {tag}: {inject}, {FAILS_BEFORE_PROCESSING[inject]}")
             counters["jobs"] += 1
             continue
 
@@ -748,13 +912,14 @@ def generate_top(case, seed, out):
             summary.append(f"job {tag} user {u}:{label} iterations {release['iterations']} crc_ok {int(release['crc_ok'])}"
                            f" payload errors {errors}")
         summary.append(f"job {tag}: status {code if inject != 'abort' else 'ABORTED'} pivots {result['pivots']}"
-                       f" s {result['s']} eh {block['eh']} n0 {n0}")
+                       f" s {result['s']} eh {block['eh']} n0 {n0}{'' if inject == 'none' else ', ' + inject}")
 
     # files
     write_lines(out / "regs.txt", [register_line(*entry) for entry in writes])
     for a in range(bt.NA):
         write_lines(out / f"ant{a}.hex", ports[a])
-    write_lines(out / "est.hex", estimates)
+    write_lines(out / "est.hex", ports[EST_PORT])
+    write_lines(out / "holds.txt", holds)
     write_lines(out / "bits.hex", bits)
     status_lines = []
     for word0, word1, word2, word3, masks in status:
