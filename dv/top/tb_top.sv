@@ -262,6 +262,7 @@ module tb_top;
   bit stray_block = 1'b0;
   bit register_checks = 1'b0;
   bit trace_axil = 1'b0;
+  bit trace_blocks = 1'b0;
   string options;
 
   function automatic int unsigned next_random(input int unsigned state);
@@ -363,6 +364,8 @@ module tb_top;
   int port_accepted[Ports];
   logic [15:0] port_number[Ports];
   int block_end[int];
+  int hold_records[int];
+  int job_est_beats[MaxJobs];
   int last_activity = 0;
   bit aligned_blocks = 1'b0;
   int block_period = 0;
@@ -470,21 +473,25 @@ module tb_top;
     $fclose(fd);
   endtask
 
+  // a fourth field, when present, names the job that the beat counts for (-1 for none); without
+  // it a beat counts for the job whose valid start beat began the block
   task automatic load_stream(input int port, input string path);
     string line;
     int fd;
+    int fields;
     logic [31:0] data;
     logic [24:0] user;
     logic last;
     int number;
     int owner = -1;
+    int given;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
     while ($fgets(
         line, fd
     ) != 0) begin
-      if ($sscanf(line, "%h %h %h", data, user, last) != 3) continue;
-      // a start beat with a wrong check is a beat inside a block, which no job binds
+      fields = $sscanf(line, "%h %h %h %d", data, user, last, given);
+      if (fields < 3) continue;
       if (user[0]) begin
         owner = -1;
         if (user[24:17] == number_check(user[16:1]) && job_of_number.exists(int'(user[16:1]))) begin
@@ -492,12 +499,13 @@ module tb_top;
         end
       end
       port_file[port].push_back({data, user, last});
-      port_owner_file[port].push_back(owner);
+      port_owner_file[port].push_back(fields == 4 ? given : owner);
       if (user[0]) begin
         number = int'(user[16:1]);
-        check(job_of_number.exists(number), $sformatf(
+        check(job_of_number.exists(number) || (fields == 4 && given < 0), $sformatf(
               "vectors: port %0d carries block %0d, which no job names", port, number));
-        if (job_of_number.exists(number) && job_inject[job_of_number[number]] != "bad_check") begin
+        if (job_of_number.exists(number) && job_inject[job_of_number[number]] != "bad_check" &&
+            (fields < 4 || given >= 0)) begin
           check(user[24:17] == number_check(user[16:1]), $sformatf(
                 "vectors: port %0d block %0d check %h, the CRC-8 of the number is %h",
                 port,
@@ -509,6 +517,25 @@ module tb_top;
                 ));
         end
       end
+    end
+    $fclose(fd);
+  endtask
+
+  // start beats that wait until a number of records have left, so that a job's input watchdog
+  // expires before the next block reaches the port
+  task automatic load_holds();
+    string line;
+    int fd;
+    int port;
+    int number;
+    int records;
+    fd = $fopen({vector_dir, "/holds.txt"}, "r");
+    if (fd == 0) return;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if ($sscanf(line, "%h %h %h", port, number, records) != 3) continue;
+      hold_records[65536*port+number] = records;
     end
     $fclose(fd);
   endtask
@@ -598,6 +625,7 @@ module tb_top;
       load_stream(port, port == EstPort ? {vector_dir, "/est.hex"} : $sformatf(
                   "%s/ant%0d.hex", vector_dir, port));
     end
+    load_holds();
     load_registers();
     $display("vectors %s: %0d jobs, %0d packets, %0d register accesses, %0d estimate beats",
              vector_dir, job_count, packet_count, register_lines, port_file[EstPort].size());
@@ -608,11 +636,17 @@ module tb_top;
     logic [24:0] user = beat[25:1];
     port_accepted[port]++;
     last_activity = cycle;
+    if (owner >= 0 && owner < MaxJobs && port == EstPort) job_est_beats[owner]++;
     if (owner >= 0 && owner < MaxJobs && (port == EstPort || job_antennas[owner][port]) &&
         abort_cycle[owner] < 0 &&
         !(job_retire_cycle[owner] >= 0 && cycle > job_retire_cycle[owner])) begin
       job_last_beat[owner] = cycle;
     end
+    if (trace_blocks && user[0]) begin
+      $display("%0d: port %0d takes the start beat of block %0d%s", cycle, port, user[16:1],
+               user[24:17] == number_check(user[16:1]) ? "" : " with a wrong check");
+    end
+    if (trace_blocks && beat[0]) $display("%0d: port %0d takes tlast", cycle, port);
     if (user[0] && user[24:17] == number_check(user[16:1])) port_number[port] = user[16:1];
     if (beat[0]) block_end[65536*port+int'(port_number[port])] = cycle;
     if (beat[0] && port == EstPort && job_of_number.exists(int'(port_number[port]))) begin
@@ -628,6 +662,10 @@ module tb_top;
   function automatic bit block_may_start(input int port, input logic [57:0] beat);
     int job;
     if (beat[1] && hold_inputs) return 1'b0;
+    if (beat[1] && hold_records.exists(65536 * port + int'(beat[17:2])) &&
+        records_got < hold_records[65536*port+int'(beat[17:2])]) begin
+      return 1'b0;
+    end
     if (!beat[1] || !job_of_number.exists(int'(beat[17:2]))) return 1'b1;
     job = job_of_number[int'(beat[17:2])];
     if (registers_with_blocks && job >= pushes) return 1'b0;
@@ -1129,6 +1167,27 @@ module tb_top;
     int to_bits = job_last_bits[job] - last_input;
     int to_retire = -1;
     bit completed = code == PFD_ST_OK || code == PFD_ST_CRC;
+    bit stopped = code == PFD_ST_TIMEOUT || job_inject[job] == "abort_receiving" ||
+        job_inject[job].substr(0, 7) == "timeout_";
+    // reception stopped by an abort or the input watchdog
+    if (stopped) begin
+      check(reported == 0, $sformatf(
+            "job tag %02x (status %0d) had its reception stopped and reports %0d cycles, expected zero",
+            job_tag[job],
+            code,
+            reported
+            ));
+`ifndef TB_TOP_NO_TAPS
+      check(job_retire_cycle[job] >= 0 && job_retire_value[job] == 0, $sformatf(
+            "job tag %02x: sch_retire_cycles %0d for a stopped reception, expected zero",
+            job_tag[job],
+            job_retire_value[job]
+            ));
+`endif
+      $display("MEASURE job tag %02x: status code %0d, reception stopped, reported %0d", job_tag[job],
+               code, reported);
+      return;
+    end
     if (code == PFD_ST_INVALID || last_input < 0) begin
       check(reported == 0, $sformatf(
             "job tag %02x (status %0d) bound no input and reports %0d cycles, expected zero",
@@ -1344,6 +1403,16 @@ module tb_top;
     $display("%0d: job tag %02x aborted", cycle, job_tag[job]);
   endtask
 
+  // abort of a job while its estimates block is being received
+  localparam int AbortEstimateBeats = 8192;
+
+  task automatic abort_receiving_job(input int job);
+    while (job_est_beats[job] < AbortEstimateBeats) @(negedge clk);
+    write_expect(AddrAbort, 32'(job_tag[job] & 8'hff), 4'hf, RespOkay);
+    $display("%0d: job tag %02x aborted after %0d beats of its estimates", cycle, job_tag[job],
+             job_est_beats[job]);
+  endtask
+
   // end of the case
   task automatic final_checks();
     logic [31:0] data;
@@ -1426,6 +1495,7 @@ module tb_top;
       job_retire_cycle[job] = -1;
       job_retire_value[job] = 0;
       job_skipped[job] = 1'b0;
+      job_est_beats[job] = 0;
     end
     taken_jobs.delete();
     take_next = 0;
@@ -1454,6 +1524,7 @@ module tb_top;
     stray_block = $test$plusargs("unqueued_block");
     register_checks = $test$plusargs("register_checks");
     trace_axil = $test$plusargs("trace_axil");
+    trace_blocks = $test$plusargs("trace_blocks");
     aligned_blocks = $test$plusargs("aligned_blocks");
     void'($value$plusargs("block_period=%d", block_period));
     push_after_record = $test$plusargs("push_after_record");
@@ -1551,6 +1622,12 @@ module tb_top;
           fork
             automatic int aborted = job;
             abort_job(aborted);
+          join_none
+        end
+        if (job_inject[job] == "abort_receiving") begin
+          fork
+            automatic int aborted = job;
+            abort_receiving_job(aborted);
           join_none
         end
       end

@@ -31,7 +31,15 @@ TOP_TESTS := eight-users:top_eight_users_cap1 \
 	qam-cap8:top_qam_cap8 \
 	qam-back-to-back:top_qam_back_to_back \
 	qam-zero-user:top_qam_zero_user \
-	perm-rebuild:top_perm_rebuild
+	perm-rebuild:top_perm_rebuild \
+	framing:top_framing \
+	framing-run-ahead:top_framing \
+	timeout:top_timeout \
+	timeout-quiet:top_timeout_quiet \
+	errors-on-time:top_errors_on_time \
+	random-errors-1:top_random_errors_1 \
+	random-errors-2:top_random_errors_2 \
+	random-errors-3:top_random_errors_3
 
 # extra testbench arguments per test; the targets are the requirements' cycle counts
 TOP_ARGS_unqueued-block := +unqueued_block
@@ -50,6 +58,14 @@ TOP_ARGS_reset-ports := +ctl_test=reset
 TOP_ARGS_registers-irq := +ctl_test=registers
 TOP_ARGS_parity := +ctl_test=parity +max_cycles=2000000
 TOP_ARGS_perm-rebuild := +ctl_test=perm-rebuild +max_cycles=2000000 +status_target=70000
+TOP_ARGS_framing := +registers_with_blocks +aligned_blocks +max_cycles=2000000
+TOP_ARGS_framing-run-ahead := +registers_with_blocks +max_cycles=2000000
+TOP_ARGS_timeout := +aligned_blocks +max_cycles=1500000
+TOP_ARGS_timeout-quiet := +aligned_blocks +max_cycles=1500000
+TOP_ARGS_errors-on-time := +block_period=72500 +status_target=70000 +max_cycles=1500000
+TOP_ARGS_random-errors-1 := +aligned_blocks +max_cycles=2000000
+TOP_ARGS_random-errors-2 := +aligned_blocks +max_cycles=2000000
+TOP_ARGS_random-errors-3 := +aligned_blocks +max_cycles=2000000
 
 TOP_NAMES := $(foreach t,$(TOP_TESTS),$(word 1,$(subst :, ,$(t))))
 TESTS += $(foreach n,$(TOP_NAMES),top-$(n)-sim top-$(n)-verilator)
