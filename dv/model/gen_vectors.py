@@ -818,8 +818,8 @@ def generate_top(case, seed, out):
                     bank_state[bank] = (True, kind)
                 tables[u] = loaded_banks[bank]
 
-        # the queue holds 16 jobs, so a later push waits for a record (registers played beside the blocks)
-        if index >= 16:
+        # the queue holds 16 jobs, so a later push may wait for a record (registers played beside the blocks)
+        if index >= 16 and case.get("queue_waits", False):
             writes.append(("S", "records", index - 15))
         job_writes = descriptor_writes(settings)
         writes.extend(("W", address, value) for address, value in job_writes[:-1])
