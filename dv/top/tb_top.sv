@@ -1638,11 +1638,16 @@ module tb_top;
         port_go[port] = 1'b1;
       end
       $display("%0d: blocks start on the input ports", cycle);
-      while ((records_got < record_count || packets_got < packet_count) && !reset_hit) begin
-        @(negedge clk);
-      end
+      while (records_got < record_count && !reset_hit) @(negedge clk);
     end while (reset_hit);
-    $display("%0d: every record and packet has left (%0d cycles after the blocks started)", cycle,
+
+    // every packet leaves before its job's record, so none can follow the last record
+    check(packets_got == packet_count, $sformatf(
+          "%0d of the %0d packets of the model had left when the last record left",
+          packets_got,
+          packet_count
+          ));
+    $display("%0d: every record has left (%0d cycles after the blocks started)", cycle,
              cycle - streams_at);
     wait (registers_done);
     final_checks();

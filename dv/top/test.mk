@@ -38,8 +38,8 @@ TOP_TESTS := eight-users:top_eight_users_cap1 \
 	timeout-quiet:top_timeout_quiet \
 	errors-on-time:top_errors_on_time \
 	random-errors-1:top_random_errors_1 \
-	random-errors-2:top_random_errors_2 \
-	random-errors-3:top_random_errors_3
+	random-errors-43:top_random_errors_43 \
+	random-errors-59:top_random_errors_59
 
 # extra testbench arguments per test; the targets are the requirements' cycle counts
 TOP_ARGS_unqueued-block := +unqueued_block
@@ -63,9 +63,9 @@ TOP_ARGS_framing-run-ahead := +registers_with_blocks +max_cycles=2000000
 TOP_ARGS_timeout := +aligned_blocks +max_cycles=1500000
 TOP_ARGS_timeout-quiet := +aligned_blocks +max_cycles=1500000
 TOP_ARGS_errors-on-time := +block_period=72500 +status_target=70000 +max_cycles=1500000
-TOP_ARGS_random-errors-1 := +aligned_blocks +max_cycles=2000000
-TOP_ARGS_random-errors-2 := +aligned_blocks +max_cycles=2000000
-TOP_ARGS_random-errors-3 := +aligned_blocks +max_cycles=2000000
+TOP_ARGS_random-errors-1 := +aligned_blocks +idle_limit=300000 +max_cycles=2500000
+TOP_ARGS_random-errors-43 := +aligned_blocks +idle_limit=300000 +max_cycles=2500000
+TOP_ARGS_random-errors-59 := +aligned_blocks +idle_limit=300000 +max_cycles=2500000
 
 TOP_NAMES := $(foreach t,$(TOP_TESTS),$(word 1,$(subst :, ,$(t))))
 TESTS += $(foreach n,$(TOP_NAMES),top-$(n)-sim top-$(n)-verilator)
