@@ -34,10 +34,12 @@ TOP_TESTS := eight-users:top_eight_users_cap1 \
 	perm-rebuild:top_perm_rebuild \
 	framing:top_framing \
 	framing-run-ahead:top_framing \
+	missing-back-to-back:top_missing_back_to_back \
 	timeout:top_timeout \
 	timeout-quiet:top_timeout_quiet \
 	errors-on-time:top_errors_on_time \
 	random-errors-1:top_random_errors_1 \
+	random-errors-2:top_random_errors_2 \
 	random-errors-43:top_random_errors_43 \
 	random-errors-59:top_random_errors_59
 
@@ -60,10 +62,12 @@ TOP_ARGS_parity := +ctl_test=parity +max_cycles=2000000
 TOP_ARGS_perm-rebuild := +ctl_test=perm-rebuild +max_cycles=2000000 +status_target=70000
 TOP_ARGS_framing := +registers_with_blocks +aligned_blocks +max_cycles=2000000
 TOP_ARGS_framing-run-ahead := +registers_with_blocks +max_cycles=2000000
+TOP_ARGS_missing-back-to-back := +aligned_blocks +gap_percent=0 +max_cycles=1000000
 TOP_ARGS_timeout := +aligned_blocks +max_cycles=1500000
 TOP_ARGS_timeout-quiet := +aligned_blocks +max_cycles=1500000
 TOP_ARGS_errors-on-time := +block_period=72500 +status_target=70000 +max_cycles=1500000
 TOP_ARGS_random-errors-1 := +aligned_blocks +idle_limit=300000 +max_cycles=2500000
+TOP_ARGS_random-errors-2 := +aligned_blocks +idle_limit=300000 +max_cycles=2500000
 TOP_ARGS_random-errors-43 := +aligned_blocks +idle_limit=300000 +max_cycles=2500000
 TOP_ARGS_random-errors-59 := +aligned_blocks +idle_limit=300000 +max_cycles=2500000
 
