@@ -12,7 +12,7 @@ module pfd_sch_slots_fv (
     input logic ctl_abort_all,
     input logic [7:0] ctl_abort_tag,
     input logic [1:0] ctl_rx_timeout,
-    input logic fft_rx_beat,
+    input logic [1:0] fft_rx_beat,
     input logic [31:0] fft_rx_age,
     input logic fft_rx_captured,
     input logic fft_rx_done,
@@ -259,7 +259,8 @@ module pfd_sch_slots_fv (
   assign retire_bound_now = retire_now && !taken_invalid[0];
 
   // pfd_sch_seq finishes and releases only the head job once its blocks are in, and it releases the
-  // sample slot once, no later than it finishes the job. pfd_fft reports only bound jobs.
+  // sample slot once, no later than it finishes the job. It finishes a job stopped in reception with
+  // the head code, and an aborted job with a failure code. pfd_fft reports only bound jobs.
   always @* begin
     if (rst_n) begin
       assume (!head_finish || (bound_count != '0 && head_ready && !finished[0] &&
