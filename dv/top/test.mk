@@ -33,7 +33,17 @@ TOP_TESTS := eight-users:top_eight_users_cap1 \
 	qam-zero-user:top_qam_zero_user \
 	perm-rebuild:top_perm_rebuild \
 	abort:top_ctl_abort \
-	watchdog:top_ctl_watchdog
+	watchdog:top_ctl_watchdog \
+	framing:top_framing \
+	framing-run-ahead:top_framing \
+	missing-back-to-back:top_missing_back_to_back \
+	timeout:top_timeout \
+	timeout-quiet:top_timeout_quiet \
+	errors-on-time:top_errors_on_time \
+	random-errors-1:top_random_errors_1 \
+	random-errors-2:top_random_errors_2 \
+	random-errors-43:top_random_errors_43 \
+	random-errors-59:top_random_errors_59
 
 # extra testbench arguments per test; the targets are the requirements' cycle counts
 TOP_ARGS_unqueued-block := +unqueued_block
@@ -54,6 +64,16 @@ TOP_ARGS_parity := +ctl_test=parity +max_cycles=2000000
 TOP_ARGS_perm-rebuild := +ctl_test=perm-rebuild +max_cycles=2000000 +status_target=70000
 TOP_ARGS_abort := +ctl_test=abort +max_cycles=3000000
 TOP_ARGS_watchdog := +ctl_test=watchdog +max_cycles=1500000
+TOP_ARGS_framing := +registers_with_blocks +aligned_blocks +max_cycles=2000000
+TOP_ARGS_framing-run-ahead := +registers_with_blocks +max_cycles=2000000
+TOP_ARGS_missing-back-to-back := +aligned_blocks +gap_percent=0 +max_cycles=1000000
+TOP_ARGS_timeout := +aligned_blocks +max_cycles=1500000
+TOP_ARGS_timeout-quiet := +aligned_blocks +max_cycles=1500000
+TOP_ARGS_errors-on-time := +block_period=72500 +status_target=70000 +max_cycles=1500000
+TOP_ARGS_random-errors-1 := +aligned_blocks +idle_limit=300000 +max_cycles=2500000
+TOP_ARGS_random-errors-2 := +aligned_blocks +idle_limit=300000 +max_cycles=2500000
+TOP_ARGS_random-errors-43 := +aligned_blocks +idle_limit=300000 +max_cycles=2500000
+TOP_ARGS_random-errors-59 := +aligned_blocks +idle_limit=300000 +max_cycles=2500000
 
 TOP_NAMES := $(foreach t,$(TOP_TESTS),$(word 1,$(subst :, ,$(t))))
 TESTS += $(foreach n,$(TOP_NAMES),top-$(n)-sim top-$(n)-verilator)
