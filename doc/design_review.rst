@@ -11,23 +11,23 @@ A test named as planned has not been written yet.
 ======= ======== ============================================== ============================================= =========================
 id      severity failing case                                   fix                                           covered by
 ======= ======== ============================================== ============================================= =========================
-DR-1    high     Jobs T1, T2 (cap 9, so INVALID) and T3 for     Every block carries a block number on its     top-invalid-between-sim
-                 blocks K to K+2. T2 binds nothing, T3 takes    start beat and every descriptor names one.
-                 block K+1 and every later job is one block     Framers discard blocks older than the job
+DR-1    high     Jobs T1, T2 (cap 9, so INVALID) and T3 for     Every block carries a block number on its     top-invalid-between-sim,
+                 blocks K to K+2. T2 binds nothing, T3 takes    start beat and every descriptor names one.    top-framing-sim,
+                 block K+1 and every later job is one block     Framers discard blocks older than the job     top-random-errors-1-sim
                  late without an error.                         they serve.
-DR-2    high     A 2-antenna job leaves block k on ports 2      Block numbers, and a framer discards a block  fft-sim (unused ports)
-                 and 3, the next 4-antenna job takes it there   that its job does not use.
+DR-2    high     A 2-antenna job leaves block k on ports 2      Block numbers, and a framer discards a block  fft-sim (unused ports),
+                 and 3, the next 4-antenna job takes it there   that its job does not use.                    top-framing-sim
                  and mixes two blocks in its spectra.
-DR-3    high     Reset at beat 600 of a block. Neither tlast    Start flag and block number on every first    top-reset-mid-traffic-sim
-                 nor the estimates port can tell a mid-block    beat. After reset or a framing error a
-                 beat from a first beat.                        framer discards up to the next start beat.
+DR-3    high     Reset at beat 600 of a block. Neither tlast    Start flag and block number on every first    top-reset-mid-traffic-sim,
+                 nor the estimates port can tell a mid-block    beat. After reset or a framing error a        top-reset-ports-sim,
+                 beat from a first beat.                        framer discards up to the next start beat.    top-framing-sim
 DR-4    high     User 3 is QPSK in one job and 16-QAM in the    16 permutation banks with kind and valid      top-qam-back-to-back-sim,
                  next, which is pushed while the first still    flags, one named per user. Writes to a bank   top-perm-banks-sim
                  deinterleaves with the old table.              or trellis table in use are refused.
-DR-5    high     Queue full, the uplink stops, abort-all.       A job aborted before it binds retires at      top-queue-full-abort-sim
-                 Fourteen aborted jobs wait for blocks that     once in order. An input watchdog covers       (watchdog not built)
-                 never come and every push is refused.          blocks that never start.
-DR-6    high     A parity error in a permutation table during   The damaged direction is rebuilt from the     planned: parity tests
+DR-5    high     Queue full, the uplink stops, abort-all.       A job aborted before it binds retires at once top-queue-full-abort-sim,
+                 Fourteen aborted jobs wait for blocks that     in order. An input watchdog covers blocks     top-abort-sim,
+                 never come and every push is refused.          that never start.                             top-timeout-sim
+DR-6    high     A parity error in a permutation table during   The damaged direction is rebuilt from the     top-perm-rebuild-sim
                  one block; the next block names the same bank  intact one with the load logic while jobs
                  and the software reload cannot finish in time. naming the bank wait.
 DR-7    high     An 8-way add-compare-select with               Parallel-transition maximum outside the       synthesis of pfd_dec
@@ -75,12 +75,12 @@ PB-4    low      PERM_COMMIT in the cycle after the last        No build starts 
                  PERM_DATA could start the builder before the   written.                                      assertion; never
                  last load word reached the bank, which then                                                  triggered by the tests
                  fails a valid table.
-AW-1    high     J1's antennas are reported while its estimates A stop goes only to a job that pfd_fft has    planned: top-abort-sim
+AW-1    high     J1's antennas are reported while its estimates A stop goes only to a job that pfd_fft has    top-abort-sim
                  still arrive, J3 is announced on J1's slot,    not reported, after its announcement, and a
                  and an abort or timeout of J1 stops slot 0.    stop in or after the cycle of the report has
                  The stop hits J3, which then processes J1's    no effect.
                  samples.
-AW-2    medium   An abort in the cycle J3 is taken sends its    The stop comes in a cycle after the job's     planned: top-abort-sim
+AW-2    medium   An abort in the cycle J3 is taken sends its    The stop comes in a cycle after the job's     top-abort-sim
                  stop before J3 is announced, so no job is      sch_bind_valid.
                  stopped and J3 waits for blocks that never
                  come.
@@ -88,29 +88,29 @@ AW-3    medium   A control upset leaves a lane that never       Not fixed: no un
                  reports a block. The watchdog expires, but the interface states that only reset recovers
                  job waits for its iteration's decodes and      such a hang.
                  never retires.
-AW-4    medium   J1's estimates never come and J2's antenna     fft_rx_beat has one bit per sample slot, and  planned: top-timeout-sim
+AW-4    medium   J1's estimates never come and J2's antenna     fft_rx_beat has one bit per sample slot, and  top-timeout-sim
                  beats restart J1's input watchdog, which then  pfd_sch counts only the beats of the watched
                  never expires.                                 job.
-AW-5    medium   m_axis_bits stalls, both estimate slots stay   A start beat held while it waits for a slot   planned: top-timeout-sim
-                 held, and a job whose start beat waits at the  restarts the counter, so TIMEOUT need only
+AW-5    medium   m_axis_bits stalls, both estimate slots stay   A start beat held while it waits for a slot   pfd_fft_binder proof; no
+                 held, and a job whose start beat waits at the  restarts the counter, so TIMEOUT need only    top-level test
                  port times out although its block has arrived. exceed the block period.
-AW-6    medium   A packet queued behind the one in flight       No packet starts later than 8 cycles after    planned: top-abort-sim
+AW-6    medium   A packet queued behind the one in flight       No packet starts later than 8 cycles after    top-abort-sim
                  raises its header one cycle after the ABORT    the failure.
                  response, before the drop pulse, and a checker
                  of the old wording fails.
-AW-7    low      An abort a few cycles after the last input     An Ordering row allows either record for an   planned: top-abort-sim
+AW-7    low      An abort a few cycles after the last input     An Ordering row allows either record for an   top-abort-sim
                  beat gives a record with zero fields or one    abort within 16 cycles of the last input
                  after the first iteration, depending on        beat.
                  internal timing.
-AW-8    low      Abort-all with an INVALID job taken in the     An abort does not affect an INVALID job, also planned: top-abort-sim
+AW-8    low      Abort-all with an INVALID job taken in the     An abort does not affect an INVALID job, also top-abort-sim
                  same cycle retires it ABORTED.                 in its take cycle.
 AW-9    low      A job aborted while its lanes wait for a bank  The bound adds any wait for a bank build or   not covered by a test
                  rebuild retires later than the stated 12,000   rebuild.
                  cycles.
-AW-10   low      A limit written while its counter runs, or a   Expiry at equality, restart on a change of    planned: top-watchdog-sim
+AW-10   low      A limit written while its counter runs, or a   Expiry at equality, restart on a change of    top-watchdog-sim
                  zero limit, had no stated outcome.             the limit, counter held at zero while the
                                                                 limit is zero.
-AW-11   low      A parity error in a builder read of a bank     Not fixed: listed in the known issues.        not covered (known issue)
-                 that the processing job does not use fails
-                 that job with PARITY.
+AW-11   low      A parity error in a builder read of a bank     A builder read with a parity error acts       not covered by a test
+                 that the processing job does not use fails     through the bank's damage flags alone and
+                 that job with PARITY.                          fails no job.
 ======= ======== ============================================== ============================================= =========================

@@ -8,9 +8,7 @@ is still run, reported as known-failing, and fails the run if it starts to pass.
 Failing tests
 -------------
 
-- ``top-recovery-sim``: abort is not built, so the job aborted during its decoder pass retires OK
-  and sends its packets instead of retiring ABORTED.
-- ``top-recovery-verilator``: the same case in Verilator.
+None.
 
 Missed targets
 --------------
@@ -19,28 +17,17 @@ Missed targets
   extrinsic value, against the 64 cycles the schedule allows per block (unit test ``dec-sim``).
   The 8-iteration and 5-iteration cycle targets are still met (see the README).
 - Timing. ``make synth`` meets 3.0 ns at the slow corner only by the synthesis tool's estimate of
-  the layout, with 38 ps to spare. Before repair, the worst path is in the gain accumulation of
-  ``pfd_slv`` (-279 ps with ideal clocks and wires). No layout has been run.
+  the layout, with 74 ps to spare. Before repair, the worst path is a row product of the solver in
+  ``pfd_slv`` (-366 ps with ideal clocks and wires). No layout has been run.
 - Line and branch coverage has not been measured on the whole design, and ``make coverage`` is
   not part of CI yet.
 
 Features not yet built
 ----------------------
 
-- Abort by tag or of every job, for a job that has been taken by ``pfd_sch``. ``pfd_ctl`` retires
-  a job aborted before it is taken.
-- The input and processing watchdogs and their registers (status codes TIMEOUT and WATCHDOG).
-- A job that ends PARITY drops every release decision made after its parity error, but a packet
-  released before the error and still queued in ``pfd_dec`` behind the other lane's packet or
-  under backpressure can start after the error. ``pfd_dec`` has no way to drop a queued packet.
-- Neither transform engine nor ``pfd_ilv`` can be flushed. A stream cut short would misalign them,
-  so abort will need a flush or must let every started transform and time pass finish.
 - Layout (``make pnr``), equivalence checks of netlists and the gate-level test. Proofs (``make
   formal``) run outside CI, and the completion-time bound is checked in simulation only
   (``formal/README.rst``).
-- ``top-registers-irq`` checks CNT_REFUSED, CNT_FAILED, CYCLES_LAST and CYCLES_MAX only for their
-  reset values and access types, not for their counts after jobs, and no test checks IRQ_STATUS
-  bits 4 (pivot clamped) and 6 (a failed record left).
 - ``top-perm-rebuild`` shows that a damaged direction is rebuilt and the next job on the bank is
   bit-exact, but no test shows that a job waited for a rebuild, because no register shows one in
   progress. No test writes permutation tables during a rebuild or stops one with PERM_CTRL. These
@@ -79,5 +66,17 @@ Weaknesses
   because preparing ``pfd_top`` for it needed more than 12 GB. The assertion of the ``pfd_sch``
   checker that the pass never reads a word before it is written has not been shown to fail on a
   planted fault.
+- The processing watchdog stops a job only through the job's own pipeline, since no engine, lane
+  or buffer can be flushed. A job whose decoder never reports a block (a control upset, for
+  example) does not retire after the watchdog expires, and only reset recovers the block.
+- An abort cannot be made to meet the take of a job that is taken on its push, because the take
+  comes one cycle after the push and the register port answers later. ``top-abort`` aborts 3 to 8
+  cycles after such a take, and in the cycle of the take only for a job taken when the job ahead
+  of it has its antenna blocks. An INVALID job's take is never met in the same cycle.
+- ``top-parity`` allows a packet of a PARITY job to start up to 16 cycles after the damaged read,
+  while the specification allows 8 cycles after the parity error.
+- The ``pfd_sch_slots`` proof assumes what ``pfd_sch_seq`` does with a failed job (a job stopped in
+  reception leaves the head with its code, an aborted one with a failure code). Only the
+  simulation assertions check the sequencer side.
 - The mutant table holds 29 rows, because the line of M12 (``pfd_ilv_build``) is gone with the
   new permutation banks. No row has been drawn to replace it.

@@ -46,20 +46,26 @@ What runs today, bit-exact against the bit-true model in both simulators:
   (MALFORMED), MISSING blocks, discard of stale and unused blocks and of blocks that arrive with no
   job queued, and resynchronization at the next start beat after reset.
 - A 16-entry job queue with descriptor validation, refusal of pushes to a full queue or with no
-  antenna, INVALID jobs retired in order, abort of jobs not yet taken, exactly one status record
-  per pushed job in push order, the interrupt and the counters. Status word 3 counts the cycles
-  from the job's last accepted input beat to its retirement.
+  antenna, INVALID jobs retired in order, exactly one status record per pushed job in push order,
+  the interrupt and the counters. Status word 3 counts the cycles from the job's last accepted
+  input beat to its retirement.
+- Abort by tag or of every job at any stage: a queued job retires at once, a receiving job's
+  ports stop capturing and discard the rest of its blocks, and a job being processed stops at the
+  end of its iteration, with no packet started after the abort but the one in flight. An input
+  watchdog (TIMEOUT) fails a job whose blocks do not start or stop arriving, and a processing
+  watchdog (WATCHDOG) fails a job that makes no progress, for example under a stalled
+  `m_axis_bits`.
 - 16 permutation banks of either kind in one wide macro each, loaded over AXI4-Lite, with the
   inverse built and checked on commit and a direction damaged by a parity error rebuilt from the
   other. Two trellis tables of up to 16 states and 8 branches per state with parallel
   transitions. Writes to a table that a queued or active job uses are refused.
-- Parity on every buffer. A parity error ends the job with status PARITY.
+- Parity on every buffer. A parity error ends the job with status PARITY through the same path as
+  an abort.
 - No port accepts a transfer during reset, and every port accepts in the first cycle after it.
 - A pivot floor on the solver with clamps counted per job, symmetric LLR and metric saturation, and
   soft-symbol variance held within 0 and Es.
 
-Abort of a job already taken by the scheduler and the watchdogs are not built yet;
-`doc/known_issues.rst` lists them with every other known issue.
+`doc/known_issues.rst` lists what is not built yet with every other known issue.
 
 ## Documents
 
@@ -101,7 +107,9 @@ with numpy and scipy.
 | Eb/N0 at BER 1e-3, 5-tap channel, 6 users, 4 antennas: floating point / bit-true | gap at most 0.5 dB | -0.47 dB / -0.46 dB | `make ber` |
 | Eb/N0 at BER 1e-3, SUI-5, 2 users, 2 antennas: floating point / bit-true | gap at most 0.5 dB | 5.54 dB / 5.53 dB | `make ber` |
 | Eb/N0 at BER 1e-3, 16-QAM, 5-tap channel, 4 users, 4 antennas: floating point / bit-true | none set | 4.98 dB / 4.98 dB over 24 blocks per point | `make ber-qam` |
-| synthesis at 3.0 ns, slow corner, with the fakeram macros | no negative slack | met by the layout estimate with 102 ps to spare, 1,726,960 cells, 207,771 registers, 545,262 um2, 155 macros | `make synth` |
+| ABORT write answered to the retirement of a job being processed, 8 users, 4 antennas | 12,000 cycles (the specification's bound) | 3,679 to 9,315 cycles | `make test-top-abort-sim` |
+| last input beat to status record of an 8-user, 8-iteration job after an abort of every job | 70,000 cycles | 66,336 cycles | `make test-top-abort-sim` |
+| synthesis at 3.0 ns, slow corner, with the fakeram macros | no negative slack | met by the layout estimate with 74 ps to spare, 1,732,602 cells, 208,008 registers, 545,727 um2, 155 macros | `make synth` |
 
 The QPSK BER figures count Eb per payload bit and receive antenna over 200 to 400 blocks per point
 (`dv/ber/README.rst`). Synthesis was run once on the design as committed here and no layout has
