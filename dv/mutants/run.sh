@@ -1,8 +1,10 @@
 #!/usr/bin/env bash
-# usage: dv/mutants/run.sh ID...   or   dv/mutants/run.sh --enabled   (from the repository root)
+# usage: dv/mutants/run.sh [--test NAME] ID...   or   dv/mutants/run.sh --enabled   (from the repository root)
 # Each mutant is applied to a copy of the tree under build/mutants/ID and its test is run there. A test
 # column of the form equiv:TOP asks instead for a proof that module TOP of the copy acts exactly as TOP
-# of this tree from reset on (make equiv), which only a finished proof passes.
+# of this tree from reset on (make equiv), and formal:NAME for the proof formal/mutants/NAME.sby of a
+# miter between the unit of this tree and the mutated copy, under the environment that the harness
+# states. Only a finished proof passes. --test NAME runs the rows against test NAME instead.
 set -uo pipefail
 
 table=dv/mutants/mutants.tsv
@@ -11,6 +13,7 @@ waived_file=dv/mutants/waived.txt
 out_dir=build/mutants
 timeout_seconds=${MUTANT_TIMEOUT:-1800}
 make_cmd=${MAKE:-make}
+sby_cmd=${SBY:-sby}
 
 if [ ! -f "$table" ]; then
   echo "mutants: $table has not been drawn (dv/mutants/draw.sh)" >&2
@@ -32,6 +35,7 @@ run_one() {
     return 1
   fi
   IFS=$'\t' read -r _ unit _ _ file line old new test <<<"$row"
+  test=${test_override:-$test}
   local work="$out_dir/$id"
   local tree="$work/tree"
   rm -rf "$work"
@@ -85,6 +89,45 @@ run_one() {
     return 0
   fi
 
+  # a miter row: every module of the files in formal/mutants/NAME.f takes the suffix _mutant in the
+  # copy, and the proof reads both versions; PASS is proved, FAIL differs, anything else is undecided
+  if [[ $test == formal:* ]]; then
+    local name=${test#formal:} list status verdict modules
+    local sources=()
+    list=formal/mutants/$name.f
+    if [ ! -f "formal/mutants/$name.sby" ] || [ ! -f "$list" ]; then
+      echo "mutants: formal/mutants/$name.sby or $list is missing" >"$work/test.log"
+      echo undecided
+      return 0
+    fi
+    mapfile -t sources < <(list_words "$list")
+    if ! printf '%s\n' "${sources[@]}" | grep -qxF -- "$file"; then
+      echo "mutants: $file is not in $list" >"$work/test.log"
+      echo undecided
+      return 0
+    fi
+    modules=$(sed -nE 's/^[[:space:]]*module[[:space:]]+([A-Za-z_][A-Za-z0-9_]*).*/\1/p' "${sources[@]/#/$tree/}" |
+      paste -sd '|')
+    mkdir -p "$work/formal"
+    for source in "${sources[@]}"; do
+      sed -E "s/\\b($modules)\\b/\\1_mutant/g" "$tree/$source"
+    done >"$work/formal/mutant.v"
+    MUTANT_RTL="$work/formal/mutant.v" timeout "$timeout_seconds" $sby_cmd -f "formal/mutants/$name.sby" \
+      -d "$work/formal/$name" prove >"$work/test.log" 2>&1
+    status=$?
+    verdict=$(sed -nE 's/.*DONE \(([A-Z]+).*/\1/p' "$work/test.log" | tail -n 1)
+    if [ $status -eq 0 ] && [ "$verdict" = PASS ]; then
+      echo proved
+    elif [ $status -eq 124 ]; then
+      echo timeout
+    elif [ "$verdict" = FAIL ]; then
+      echo differs
+    else
+      echo undecided
+    fi
+    return 0
+  fi
+
   # a wall-clock time-out is no kill, only the testbench's own checks and cycle watchdog are
   (cd "$tree" && timeout "$timeout_seconds" $make_cmd --no-print-directory "test-$test") >"$work/test.log" 2>&1
   case $? in
@@ -94,8 +137,15 @@ run_one() {
   esac
 }
 
+test_override=
+if [ "${1:-}" = "--test" ]; then
+  [ $# -gt 2 ] || { echo "usage: dv/mutants/run.sh --test NAME ID..." >&2; exit 1; }
+  test_override=$2
+  shift 2
+fi
+
 if [ "${1:-}" != "--enabled" ]; then
-  [ $# -gt 0 ] || { echo "usage: dv/mutants/run.sh ID... | --enabled" >&2; exit 1; }
+  [ $# -gt 0 ] || { echo "usage: dv/mutants/run.sh [--test NAME] ID... | --enabled" >&2; exit 1; }
   status=0
   for id in "$@"; do
     result=$(run_one "$id" </dev/null) || exit 1
@@ -134,7 +184,7 @@ fi
 # the enabled rows run side by side, each in its own copy
 jobs=${MUTANT_JOBS:-$(nproc)}
 export -f run_one
-export table out_dir timeout_seconds make_cmd
+export table out_dir timeout_seconds make_cmd sby_cmd test_override
 awk -F'\t' '!/^#/ && $1 != "id" { print $1 "\t" $2 }' "$table" | while IFS=$'\t' read -r id unit; do
   grep -qxF -- "$unit" <<<"$enabled" && echo "$id"
 done | xargs -r -P "$jobs" -I{} bash -c 'mkdir -p "$out_dir/$1" && run_one "$1" </dev/null >"$out_dir/$1.result"' _ {}

@@ -1,0 +1,3 @@
+rtl/sch/pfd_sch_seq.v
+rtl/sch/pfd_sch_iter.v
+rtl/sch/pfd_sch_feed.v

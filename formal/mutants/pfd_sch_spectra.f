@@ -1,0 +1,1 @@
+rtl/sch/pfd_sch_spectra.v

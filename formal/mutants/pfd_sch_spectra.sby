@@ -1,0 +1,19 @@
+[tasks]
+prove
+
+[options]
+prove: mode prove
+prove: depth 6
+
+[engines]
+prove: smtbmc bitwuzla
+
+[script]
+read_slang --blackboxed-module pfd_ram_sp --top pfd_sch_spectra_fv +incdir+rtl/include rtl/common/pfd_fifo.v formal/mutants/pfd_ram_sp_cut.v -f formal/mutants/pfd_sch_spectra.f mutant.v formal/mutants/pfd_sch_spectra_fv.sv
+read_verilog -formal -overwrite formal/mutants/pfd_ram_sp_cut.v
+prep -top pfd_sch_spectra_fv
+
+[files]
+rtl rtl
+formal/mutants formal/mutants
+mutant.v ${MUTANT_RTL}
