@@ -528,3 +528,175 @@ bind pfd_sch_estfrm pfd_sch_estfrm_checker u_estfrm_checker (
     .skid_main        (u_skid.main_valid_q),
     .skid_second      (u_skid.skid_valid_q)
 );
+
+// the forward engine and the pass as pfd_sch_spectra sees them, which its mutant proof assumes
+module pfd_sch_spectra_env_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        fwd_push,
+    input logic [ 3:0] fwd_push_stream,
+    input logic        fft_fwd_valid,
+    input logic [ 8:0] fft_fwd_addr,
+    input logic        fft_fwd_last,
+    input logic [ 3:0] fwd_stream,
+    input logic        pend_valid_q,
+    input logic [ 3:0] pend_stream_q,
+    input logic        pass_start,
+    input logic [ 3:0] pass_ants,
+    input logic [ 7:0] pass_fb,
+    input logic        pass_busy_q,
+    input logic [11:0] needed
+);
+
+  localparam int Streams = 12;
+
+  // transforms started and not yet out, the one coming out, and the streams with one in flight
+  logic [2:0] waiting;
+  logic running;
+  logic [8:0] next_beat;
+  logic [3:0] latest_stream_q;
+  logic [Streams-1:0] started;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting <= '0;
+      running <= 1'b0;
+      next_beat <= '0;
+      latest_stream_q <= '0;
+      started <= '0;
+    end else begin
+      waiting <= waiting + 3'(fwd_push) - 3'(fft_fwd_valid && !running);
+      if (fft_fwd_valid) begin
+        running   <= fft_fwd_addr != 9'd511;
+        next_beat <= fft_fwd_addr + 1'b1;
+      end
+      if (fwd_push) latest_stream_q <= fwd_push_stream;
+      if (fft_fwd_valid && fft_fwd_last) started[fwd_stream] <= 1'b0;
+      if (fwd_push) started[fwd_push_stream] <= 1'b1;
+    end
+  end
+
+  wire [3:0] latest_stream = fwd_push ? fwd_push_stream : latest_stream_q;
+  wire [Streams-1:0] start_reads = {pass_fb, pass_ants};
+
+  fwd_beats_consecutive :
+  assert property (@(posedge clk) disable iff (!rst_n) running |-> fft_fwd_valid && fft_fwd_addr == next_beat)
+  else $error("%m: forward output paused or out of order within a transform");
+
+  fwd_first_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) fft_fwd_valid && !running |-> fft_fwd_addr == 9'd0 && waiting != 0)
+  else $error("%m: forward output begins at beat %0d or without a started transform", fft_fwd_addr);
+
+  fwd_last_at_511 :
+  assert property (@(posedge clk) disable iff (!rst_n) fft_fwd_last == (fft_fwd_valid && fft_fwd_addr == 9'd511))
+  else $error("%m: forward last flag at beat %0d", fft_fwd_addr);
+
+  push_stream_exists :
+  assert property (@(posedge clk) disable iff (!rst_n) fwd_push |-> fwd_push_stream < 4'(Streams))
+  else $error("%m: forward transform for stream %0d", fwd_push_stream);
+
+  push_after_previous_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fwd_push |-> !started[fwd_push_stream] && !(pend_valid_q && pend_stream_q == fwd_push_stream))
+  else $error("%m: second transform for stream %0d before the first is in its buffer", fwd_push_stream);
+
+  pass_start_before_last_output :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_start |-> (waiting != 0 || fwd_push) && start_reads[latest_stream])
+  else $error("%m: pass started after the output of its last transform began");
+
+  push_not_for_running_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) fwd_push && pass_busy_q |-> !needed[fwd_push_stream])
+  else $error("%m: transform for stream %0d while the pass reads it", fwd_push_stream);
+
+endmodule
+
+// decode results and gains as pfd_sch_seq sees them, which its mutant proofs assume
+module pfd_sch_seq_env_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [1:0] dec_done_valid,
+    input logic       busy_proc,
+    input logic       slv_q0_valid,
+    input logic       pass_start
+);
+
+  logic gains_taken;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gains_taken <= 1'b0;
+    end else if (slv_q0_valid && !pass_start) begin
+      gains_taken <= 1'b1;
+    end
+  end
+
+  decode_while_processing :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_done_valid != 2'b00 |-> busy_proc)
+  else $error("%m: decode result while no job is processed");
+
+  decode_after_gains :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_done_valid != 2'b00 |-> gains_taken)
+  else $error("%m: decode result before any gains since reset");
+
+endmodule
+
+// the time pass reads the gains of pfd_sch_seq only after gains have come
+module pfd_sch_gain_use_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic slv_q0_valid,
+    input logic pass_start,
+    input logic time_pass_take
+);
+
+  logic gains_taken;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gains_taken <= 1'b0;
+    end else if (slv_q0_valid && !pass_start) begin
+      gains_taken <= 1'b1;
+    end
+  end
+
+  time_pass_after_gains :
+  assert property (@(posedge clk) disable iff (!rst_n) time_pass_take |-> gains_taken)
+  else $error("%m: time pass took gains before any came since reset");
+
+endmodule
+
+bind pfd_sch_spectra pfd_sch_spectra_env_checker u_spectra_env_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .fwd_push       (fwd_push),
+    .fwd_push_stream(fwd_push_stream),
+    .fft_fwd_valid  (fft_fwd_valid),
+    .fft_fwd_addr   (fft_fwd_addr),
+    .fft_fwd_last   (fft_fwd_last),
+    .fwd_stream     (fwd_stream),
+    .pend_valid_q   (pend_valid_q),
+    .pend_stream_q  (pend_stream_q),
+    .pass_start     (pass_start),
+    .pass_ants      (pass_ants),
+    .pass_fb        (pass_fb),
+    .pass_busy_q    (pass_busy_q),
+    .needed         (needed)
+);
+
+bind pfd_sch_seq pfd_sch_seq_env_checker u_seq_env_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .dec_done_valid(dec_done_valid),
+    .busy_proc     (busy_proc),
+    .slv_q0_valid  (slv_q0_valid),
+    .pass_start    (pass_start)
+);
+
+bind pfd_sch pfd_sch_gain_use_checker u_gain_use_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .slv_q0_valid  (slv_q0_valid),
+    .pass_start    (pass_start),
+    .time_pass_take(u_buf.u_soft.tz_s1)
+);
