@@ -1,12 +1,16 @@
 [tasks]
 prove
+cover
 
 [options]
 prove: mode prove
 prove: depth 3
+cover: mode cover
+cover: depth 12
 
 [engines]
 prove: smtbmc bitwuzla
+cover: smtbmc bitwuzla
 
 [script]
 read_slang --top pfd_sch_seq_fv +incdir+rtl/include -f formal/mutants/pfd_sch_seq.f mutant.v formal/mutants/pfd_sch_seq_fv.sv

@@ -473,6 +473,13 @@ module pfd_sch_seq_fv (
     end
   end
 
+  // a decision of a job in its iterations
+  always @* begin
+    if (!first_step) begin
+      cover (rst_n && dec_done_valid != '0 && u_original.proc_q == 3'd2);
+    end
+  end
+
   // equal outputs, the gains only once they have come
   always @* begin
     assert (original_head_slot_release == mutant_head_slot_release);

@@ -1,12 +1,16 @@
 [tasks]
 prove
+cover
 
 [options]
 prove: mode prove
 prove: depth 6
+cover: mode cover
+cover: depth 40
 
 [engines]
 prove: smtbmc bitwuzla
+cover: smtbmc bitwuzla
 
 [script]
 read_slang --blackboxed-module pfd_ram_sp --top pfd_sch_spectra_fv +incdir+rtl/include rtl/common/pfd_fifo.v formal/mutants/pfd_ram_sp_cut.v -f formal/mutants/pfd_sch_spectra.f mutant.v formal/mutants/pfd_sch_spectra_fv.sv

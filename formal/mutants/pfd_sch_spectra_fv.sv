@@ -387,6 +387,13 @@ module pfd_sch_spectra_fv (
     end
   end
 
+  // the pass reads the second word of its last transform while that transform is coming out
+  always @* begin
+    if (!first_step) begin
+      cover (u_original.pass_word_read && position == 10'd4 && running_q && head == pass_latest_q);
+    end
+  end
+
   // equal outputs
   always @* begin
     assert (original_r_complete == mutant_r_complete);
