@@ -269,6 +269,7 @@ module pfd_sch_spectra_fv (
     end
   end
 
+  // place of the pass's last transform in the queue, and streams that the pass reads behind it
   logic [2:0] latest_place;
   logic others_behind;
 
@@ -287,6 +288,7 @@ module pfd_sch_spectra_fv (
     end
   end
 
+  // another stream that the pass reads, neither complete nor started, holds it at position 0 for good
   wire [Streams-1:0] others = pass_reads_q & ~(Streams'(1) << pass_latest_q);
   wire stuck = (others & ~complete & ~started_q) != '0;
 
