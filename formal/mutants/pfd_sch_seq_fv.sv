@@ -8,6 +8,7 @@ module pfd_sch_seq_fv (
     head_sslot,
     head_eslot,
     head_shift,
+    head_abort,
     head_retired,
     slot_n0,
     slot_eh,
@@ -34,19 +35,22 @@ module pfd_sch_seq_fv (
     dec_done_user,
     dec_done_crc,
     dec_bits_idle,
-    parity_event
+    parity_event,
+    ctl_proc_timeout,
+    progress
 );
 
   `include "pfd_defs.vh"
 
+  localparam integer USER_W = 3;
   localparam integer CODE_W = 4;
   localparam integer SHIFT_W = 4;
   localparam integer ITER_W = 4;
-  localparam integer PIVOTS_W = 16;
-  localparam integer USER_W = 3;
-  localparam integer LANES = 2;
   localparam integer BANK_W = 4;
+  localparam integer PIVOTS_W = 16;
   localparam integer STREAM_W = 4;
+  localparam integer LANES = 2;
+  localparam integer TIMER_W = 32;
   localparam [2:0] P_IDLE = 3'd0;
 
   input logic clk;
@@ -58,6 +62,7 @@ module pfd_sch_seq_fv (
   input logic head_sslot;
   input logic head_eslot;
   input logic [SHIFT_W-1:0] head_shift;
+  input logic head_abort;
   input logic head_retired;
   input logic [2*PFD_N0_W-1:0] slot_n0;
   input logic [2*PFD_EH_W-1:0] slot_eh;
@@ -85,6 +90,8 @@ module pfd_sch_seq_fv (
   input logic [LANES-1:0] dec_done_crc;
   input logic dec_bits_idle;
   input logic parity_event;
+  input logic [TIMER_W-1:0] ctl_proc_timeout;
+  input logic progress;
 
   // the first step is in reset, later resets may come at any step
   logic first_step = 1'b1;
@@ -190,6 +197,8 @@ module pfd_sch_seq_fv (
   logic [LANES-1:0] mutant_sch_rel_send;
   logic [LANES*PFD_BITS_W-1:0] original_sch_rel_header;
   logic [LANES*PFD_BITS_W-1:0] mutant_sch_rel_header;
+  logic original_sch_dec_drop;
+  logic mutant_sch_dec_drop;
   logic original_busy_proc;
   logic mutant_busy_proc;
 
@@ -203,6 +212,7 @@ module pfd_sch_seq_fv (
       .head_sslot(head_sslot),
       .head_eslot(head_eslot),
       .head_shift(head_shift),
+      .head_abort(head_abort),
       .head_retired(head_retired),
       .slot_n0(slot_n0),
       .slot_eh(slot_eh),
@@ -230,6 +240,8 @@ module pfd_sch_seq_fv (
       .dec_done_crc(dec_done_crc),
       .dec_bits_idle(dec_bits_idle),
       .parity_event(parity_event),
+      .ctl_proc_timeout(ctl_proc_timeout),
+      .progress(progress),
       .head_slot_release(original_head_slot_release),
       .head_finish(original_head_finish),
       .finish_code(original_finish_code),
@@ -278,6 +290,7 @@ module pfd_sch_seq_fv (
       .sch_rel_valid(original_sch_rel_valid),
       .sch_rel_send(original_sch_rel_send),
       .sch_rel_header(original_sch_rel_header),
+      .sch_dec_drop(original_sch_dec_drop),
       .busy_proc(original_busy_proc)
   );
 
@@ -291,6 +304,7 @@ module pfd_sch_seq_fv (
       .head_sslot(head_sslot),
       .head_eslot(head_eslot),
       .head_shift(head_shift),
+      .head_abort(head_abort),
       .head_retired(head_retired),
       .slot_n0(slot_n0),
       .slot_eh(slot_eh),
@@ -318,6 +332,8 @@ module pfd_sch_seq_fv (
       .dec_done_crc(dec_done_crc),
       .dec_bits_idle(dec_bits_idle),
       .parity_event(parity_event),
+      .ctl_proc_timeout(ctl_proc_timeout),
+      .progress(progress),
       .head_slot_release(mutant_head_slot_release),
       .head_finish(mutant_head_finish),
       .finish_code(mutant_finish_code),
@@ -366,6 +382,7 @@ module pfd_sch_seq_fv (
       .sch_rel_valid(mutant_sch_rel_valid),
       .sch_rel_send(mutant_sch_rel_send),
       .sch_rel_header(mutant_sch_rel_header),
+      .sch_dec_drop(mutant_sch_dec_drop),
       .busy_proc(mutant_busy_proc)
   );
 
@@ -413,11 +430,16 @@ module pfd_sch_seq_fv (
       assert (u_original.sch_pass_eh == u_mutant.sch_pass_eh);
       assert (u_original.sch_pass_s == u_mutant.sch_pass_s);
       assert (u_original.sch_pass_sv == u_mutant.sch_pass_sv);
+      assert (u_original.sch_dec_drop == u_mutant.sch_dec_drop);
       assert (u_original.proc_q == u_mutant.proc_q);
       assert (u_original.iteration_q == u_mutant.iteration_q);
       assert (u_original.front_left_q == u_mutant.front_left_q);
       assert (u_original.slot_released_q == u_mutant.slot_released_q);
-      assert (u_original.parity_q == u_mutant.parity_q);
+      assert (u_original.fail_q == u_mutant.fail_q);
+      assert (u_original.fail_code_q == u_mutant.fail_code_q);
+      assert (u_original.dropped_q == u_mutant.dropped_q);
+      assert (u_original.idle_count_q == u_mutant.idle_count_q);
+      assert (u_original.idle_limit_q == u_mutant.idle_limit_q);
       assert (u_original.drain_q == u_mutant.drain_q);
       assert (u_original.u_iter.sch_rel_valid == u_mutant.u_iter.sch_rel_valid);
       assert (u_original.u_iter.sch_rel_send == u_mutant.u_iter.sch_rel_send);
@@ -532,6 +554,7 @@ module pfd_sch_seq_fv (
     assert (original_sch_rel_valid == mutant_sch_rel_valid);
     assert (original_sch_rel_send == mutant_sch_rel_send);
     assert (original_sch_rel_header == mutant_sch_rel_header);
+    assert (original_sch_dec_drop == mutant_sch_dec_drop);
     assert (original_busy_proc == mutant_busy_proc);
   end
 
