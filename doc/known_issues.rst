@@ -57,26 +57,15 @@ Weaknesses
 - The random decoder tables of ``dec-sim`` (``parallel8_*`` and ``parallel16_*``) decode to almost
   all-zero message bits, so their hard-decision and packet checks catch little. Their extrinsic
   checks and the ``qam16_*`` cases carry the test.
-- Mutants of ``pfd_sch`` are not in CI, because three rows survive (``dv/mutants/mutants.tsv``).
-  Each differs from the original only on inputs that the rest of the block never produces: M14 a
-  forward engine that pauses within a transform, M18 a decode result while no job is processing,
-  and M25 a decode result before the first pass has produced its gains. The equivalence check of
-  ``pfd_sch`` alone (``make equiv``) shows the M18 and M25 differences at its ports and gives no
-  answer on M14 within its budget. A check of the whole block, where the claim holds, has not run,
-  because preparing ``pfd_top`` for it needed more than 12 GB. The assertion of the ``pfd_sch``
-  checker that the pass never reads a word before it is written has not been shown to fail on a
-  planted fault.
-- The processing watchdog stops a job only through the job's own pipeline, since no engine, lane
-  or buffer can be flushed. A job whose decoder never reports a block (a control upset, for
-  example) does not retire after the watchdog expires, and only reset recovers the block.
-- An abort cannot be made to meet the take of a job that is taken on its push, because the take
-  comes one cycle after the push and the register port answers later. ``top-abort`` aborts 3 to 8
-  cycles after such a take, and in the cycle of the take only for a job taken when the job ahead
-  of it has its antenna blocks. An INVALID job's take is never met in the same cycle.
-- ``top-parity`` allows a packet of a PARITY job to start up to 16 cycles after the damaged read,
-  while the specification allows 8 cycles after the parity error.
-- The ``pfd_sch_slots`` proof assumes what ``pfd_sch_seq`` does with a failed job (a job stopped in
-  reception leaves the head with its code, an aborted one with a failure code). Only the
-  simulation assertions check the sequencer side.
+- M14, M18 and M25 of ``pfd_sch`` are proved equal to the original by miters of ``pfd_sch_spectra``
+  and ``pfd_sch_seq`` under assumptions on their inputs (``formal/README.rst``). Each assumption is
+  also an assertion of the ``pfd_sch`` checker in every top-level simulation, but the proofs also
+  take unreset registers as equal in both copies and cut the RAMs, so that the copies read equal
+  data for equal requests. The ``pfd_sch_seq`` harness lists every port and register of the three
+  modules it reads, so a change there makes the rows undecided, which fails ``make mutants``, until
+  the harness follows.
+- ``sch-spectra-sim``, which shows the ``pfd_sch`` checker's read-before-write assertion firing on
+  M14 under a forward engine that pauses, runs in the first simulator only, because it switches
+  assertions off by scope, which Verilator applies to every assertion.
 - The mutant table holds 29 rows, because the line of M12 (``pfd_ilv_build``) is gone with the
   new permutation banks. No row has been drawn to replace it.
