@@ -56,8 +56,9 @@ R-4     high     Job 10 uses antennas 0 to 2 and job 11 all     Each framer serv
                  job 10 is still receiving elsewhere and is     other ports.
                  discarded, so job 11 ends MISSING.
 R-5     medium   A block arrives with no job queued. Holding    A framer with no job discards whole blocks    top-unqueued-block-sim
-                 it stalls a live radio, discarding it is not   without backpressure. A job must be pushed
-                 specified.                                     before its block's first start beat.
+                 it stalls a live radio, discarding it is not   without backpressure unless a pushed job has
+                 specified.                                     not been taken yet. A job must be pushed
+                                                                before its block's first start beat.
 PB-1    medium   A parity error in bank 3's inverse starts a    A lane or gather that starts on a bank whose  pfd_ilv checker
                  rebuild, and a second error in T fails it      valid flag is clear sends zero values and     assertions only; no top-
                  after most inverse words were rewritten with   raises a parity error, so the job retires     level test yet

@@ -92,11 +92,22 @@ with that port. For that job, a framer
 * ends the job's use of the port with MISSING when it sees a newer number, and keeps that start
   beat for the next job.
 
-A port with no job to serve discards whole blocks without backpressure, so a job must be pushed
-before the first start beat of its block. While CTRL.enable is clear, every port discards whole
-blocks in the same way and binds none. A framer applies backpressure only while it has a block
-to capture and no free sample slot (estimate slot for the estimates port). Two sample slots and
-two estimate slots exist, so one block can be received while the previous block is processed.
+A port can run ahead of binding. When a port has finished with every bound job and a valid start
+beat arrives while a pushed job has not yet been taken for binding, the port holds the beat with
+``tready`` low. Once the job is bound, the beat is looked at against it as above, so the job
+captures the block, or ends as MISSING if the block is newer. A job is taken for binding once fewer
+than two bound jobs wait for antenna blocks and fewer than four bound jobs have not retired.
+Neither condition depends on a port that holds a start beat in this way, because every bound job
+has finished with that port, so the hold cannot deadlock as long as no port's source waits for
+another port's ``tready``. An INVALID job that has not been taken also causes the hold, which then
+lasts one cycle.
+
+A port with no job to serve and no pushed job waiting discards whole blocks without backpressure,
+so a job must be pushed before the first start beat of its block. While CTRL.enable is clear, every
+port discards whole blocks in the same way and binds none. A framer applies backpressure only while
+it has a block to capture and no free sample slot (estimate slot for the estimates port), or while
+it holds a start beat for a job that waits to be taken. Two sample slots and two estimate slots
+exist, so one block can be received while the previous block is processed.
 
 A block that ends before ``prefix + 1024`` beats (by ``tlast`` or by a new start beat) or runs
 past them (the extra beats are discarded through ``tlast``) ends the job as MALFORMED. After reset

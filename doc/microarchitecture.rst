@@ -29,7 +29,9 @@ Schedule of one block
 1. Receive. ``pfd_sch`` takes the oldest job from ``pfd_ctl`` while fewer than two taken jobs
    wait for their antenna blocks, gives it the next sample slot in turn, and announces it to the
    framers. Each framer keeps a list of announced jobs and serves the oldest one it has not
-   finished. A start beat of a job whose slot is still held waits under backpressure. The estimates framer in ``pfd_sch`` also needs a free
+   finished. A start beat of a job whose slot is still held waits under backpressure. A framer
+   with no job left holds a start beat in the same way while a pushed job waits to be taken, and
+   looks at it once the job is announced. The estimates framer in ``pfd_sch`` also needs a free
    estimate slot and holds its port otherwise. An INVALID job is taken without a slot and is not
    announced.
 2. Front transform. When the job's blocks are complete and the previous job has retired, the
@@ -173,6 +175,8 @@ inverse engine. The antenna ports are top-level ports.
 signal                   dir   width        meaning
 ======================== ===== ============ =================================================
 ctl_enable               in    1            framers accept blocks only while set
+sch_job_waiting          in    1            a pushed job has not been taken, so a framer
+                                            with no job holds a start beat
 sch_bind_valid           in    1            pulse, a job is announced to the framers
 sch_bind_slot            in    1            its sample slot
 sch_bind_block           in    16           its block number
@@ -270,13 +274,17 @@ framer checks the start flag and the CRC-8 of the block number, and compares num
 interface specification states. ``ctl_enable`` is looked at on start beats only, so a capture in
 progress completes when it drops. A start beat that ends a capture early, or that carries a newer
 number than the job waits for, finishes that job and stays on the port for one more cycle, in which
-it is looked at against the next job. The framers share a list of at most two announced jobs, which
-name different slots. A job does not capture into a slot that still holds an earlier reported job,
-and its start beat waits on the port until ``sch_slot_release`` frees the slot. Every slot
-reported by ``fft_rx_done`` stays held until it is released, whatever its code. ``fft_rx_done``
-is high 5 cycles after the port takes the beat that finishes the last antenna of the job. Its code
-is MALFORMED if any antenna's block had the wrong length, else MISSING if any antenna saw a newer
-block, else OK.
+it is looked at against the next job. A framer that has finished every announced job holds a valid
+start beat on the port while ``sch_job_waiting`` is high, and looks at it against the job once the
+job is announced. ``sch_job_waiting`` is high up to the cycle of the job's ``sch_bind_valid``, and
+the binder lists the job from the next cycle, so no cycle is left in which the beat could be
+discarded. Such a beat does not show on ``fft_rx_beat``, since it belongs to no announced job. The
+framers share a list of at most two announced jobs, which name different slots. A job does not
+capture into a slot that still holds an earlier reported job, and its start beat waits on the port
+until ``sch_slot_release`` frees the slot. Every slot reported by ``fft_rx_done`` stays held until
+it is released, whatever its code. ``fft_rx_done`` is high 5 cycles after the port takes the beat
+that finishes the last antenna of the job. Its code is MALFORMED if any antenna's block had the
+wrong length, else MISSING if any antenna saw a newer block, else OK.
 
 ``sch_rx_stop`` names an announced job that has not been reported by its sample slot. The two
 unreported jobs name different slots, and ``pfd_sch`` drives a stop only in a cycle after the job's
@@ -777,6 +785,8 @@ dec_done_*               in                   decoded blocks
 dec_bits_idle            in    1              packets have left
 dec_bits_beat            in    1              a word left on ``m_axis_bits``
 fft_rx_beat              in    2              per slot, a beat of the unreported job's block
+sch_job_waiting          out   1              ``ctl_job_valid`` of the previous cycle, a
+                                              pushed job has not been taken
 sch_rx_stop              out   1              pulse, stop a job's reception in pfd_fft
 sch_rx_stop_slot         out   1              its sample slot
 sch_dec_drop             out   1              pulse, drop the packets not yet started
@@ -794,10 +804,12 @@ interface specification state. ``ctl_enable`` is looked at on start beats only, 
 framers: while it is clear, blocks are taken and discarded and no job is bound or ended. A start
 beat that carries the job's number binds the block when an estimate slot is free, and otherwise
 waits on the port with ``tready`` low. A start beat with a newer number ends the job with MISSING
-and waits one cycle more, in which it is looked at against the next job. During a capture a valid
-start beat ends the job with MALFORMED and stays on the port for the next job. ``tlast`` before
-beat 32,768 also ends the job with MALFORMED, and so does beat 32,768 without ``tlast``, after which
-the rest of the block is discarded up to the next start beat.
+and waits one cycle more, in which it is looked at against the next job. With no job to serve, a
+valid start beat waits on the port while ``sch_job_waiting`` is high and is looked at against the
+job once it is taken, and it is discarded with its block otherwise. During a capture a valid start
+beat ends the job with MALFORMED and stays on the port for the next job. ``tlast`` before beat
+32,768 also ends the job with MALFORMED, and so does beat 32,768 without ``tlast``, after which the
+rest of the block is discarded up to the next start beat.
 
 The start beat carries ``N0`` and ``eh``, which are kept per slot in registers. The 32 estimates of
 subcarrier ``k`` are gathered in a shift register and written as one 768-bit word at address
@@ -808,16 +820,22 @@ looks at a start beat before it takes it.
 Jobs and retirement
 """""""""""""""""""
 
-A job is taken when it is INVALID, or when fewer than two bound jobs wait for their antenna blocks,
-and at most 16 taken jobs wait for retirement. Bound jobs take the sample slots in turn, so a job
-may be announced with a slot that an earlier job still holds, and the sample framers hold its block
-until ``sch_slot_release`` frees the slot, as they do for the estimates. A bound job is announced
-on ``sch_bind_*`` one cycle after ``sch_job_take`` and holds an estimate slot from its start beat
-on. The reception of
-the head job ends when both ``fft_rx_done`` and the estimates framer have reported it. Its result is
-MALFORMED if either port saw a wrong length, else MISSING if either saw a newer block, else OK. A
-job whose reception failed releases its sample slot at once and retires with that code. An INVALID
-job retires as soon as every job ahead of it has retired, with zero fields.
+A job is taken when it is INVALID, or when fewer than two bound jobs wait for their antenna blocks
+and fewer than four bound jobs have not retired, and at most 16 taken jobs wait for retirement.
+``sch_job_waiting`` registers ``ctl_job_valid``, so it is high from the cycle after a job is
+presented to the cycle after it is taken, which is the cycle of its ``sch_bind_valid``. The framers
+hold a start beat on it, and neither condition for the take depends on a port held in this way,
+because every bound job has already finished with that port. The hold therefore ends when the other
+ports' blocks and the processing of earlier jobs move on. An INVALID job at the head of the queue
+raises the signal for one cycle, which closes the gap in which a valid job behind it would otherwise
+not be seen. Bound jobs take the sample slots in turn, so a job may be announced with a slot that an
+earlier job still holds, and the sample framers hold its block until ``sch_slot_release`` frees the
+slot, as they do for the estimates. A bound job is announced on ``sch_bind_*`` one cycle after
+``sch_job_take`` and holds an estimate slot from its start beat on. The reception of the head job
+ends when both ``fft_rx_done`` and the estimates framer have reported it. Its result is MALFORMED if
+either port saw a wrong length, else MISSING if either saw a newer block, else OK. A job whose
+reception failed releases its sample slot at once and retires with that code. An INVALID job retires
+as soon as every job ahead of it has retired, with zero fields.
 
 The cycle count of a job (status word 3) runs from the cycle in which a port accepted the job's last
 input beat to the cycle of its ``sch_retire_valid`` pulse, as the interface specification defines
