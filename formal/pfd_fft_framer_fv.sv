@@ -11,7 +11,8 @@ module pfd_fft_framer_fv (
     input logic [7:0] job_prefix,
     input logic job_slot,
     input logic job_slot_free,
-    input logic job_stop
+    input logic job_stop,
+    input logic job_waiting
 );
 
   `include "pfd_defs.vh"
@@ -74,6 +75,7 @@ module pfd_fft_framer_fv (
       .job_slot     (job_slot),
       .job_slot_free(job_slot_free),
       .job_stop     (job_stop),
+      .job_waiting  (job_waiting),
       .done         (done),
       .done_code    (done_code),
       .done_peak    (done_peak),
@@ -148,7 +150,8 @@ module pfd_fft_framer_fv (
     ready_expected = 1'b1;
     if (start_ok) begin
       ready_expected = !(in_block || (enable && job_valid &&
-          (number_newer || (number_match && !job_slot_free))));
+          (number_newer || (number_match && !job_slot_free))) ||
+          (enable && !job_valid && job_waiting));
     end
     done_expected = ends_here;
     code_expected = ends_ok ? CodeOk : CodeMalformed;
@@ -268,12 +271,15 @@ module pfd_fft_framer_fv (
   // reachability
   logic resynced;
   logic stop_resynced;
+  logic held_for_job;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       resynced      <= 1'b0;
       stop_resynced <= 1'b0;
+      held_for_job  <= 1'b0;
     end else begin
+      held_for_job <= s_tvalid && start_ok && !in_block && enable && !job_valid && job_waiting;
       if (done && done_code == CodeMalformed) begin
         resynced <= 1'b1;
       end
@@ -292,6 +298,7 @@ module pfd_fft_framer_fv (
       cover (stop_resynced && write_valid);
       cover (job_stop && in_block && write_valid);
       cover (start_wait && job_stop);
+      cover (held_for_job && bind_expected);
     end
   end
 

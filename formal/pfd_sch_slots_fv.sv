@@ -27,7 +27,8 @@ module pfd_sch_slots_fv (
     input logic [3:0] finish_code,
     input logic [7:0] finish_crc,
     input logic [31:0] finish_iters,
-    input logic [15:0] finish_pivots
+    input logic [15:0] finish_pivots,
+    input logic job_waiting
 );
 
   `include "pfd_defs.vh"
@@ -84,6 +85,7 @@ module pfd_sch_slots_fv (
       .job_valid        (est_job_valid),
       .job_block        (est_job_block),
       .job_stop         (est_job_stop),
+      .job_waiting      (job_waiting),
       .slot_free        (est_slot_free),
       .est_take         (est_take),
       .est_take_slot    (est_take_slot),
@@ -102,6 +104,7 @@ module pfd_sch_slots_fv (
   );
 
   logic                   sch_job_take;
+  logic                   sch_job_waiting;
   logic                   sch_bind_valid;
   logic                   sch_bind_slot;
   logic [PFD_BLOCK_W-1:0] sch_bind_block;
@@ -138,6 +141,7 @@ module pfd_sch_slots_fv (
       .ctl_abort_tag        (ctl_abort_tag),
       .ctl_rx_timeout       (32'(ctl_rx_timeout)),
       .sch_job_take         (sch_job_take),
+      .sch_job_waiting      (sch_job_waiting),
       .sch_bind_valid       (sch_bind_valid),
       .sch_bind_slot        (sch_bind_slot),
       .sch_bind_block       (sch_bind_block),
@@ -648,8 +652,35 @@ module pfd_sch_slots_fv (
     end
   end
 
+  // a presented job shows as waiting one cycle later, and with no job the estimates framer holds a
+  // start beat exactly while a job waits
+  logic waiting_expected;
+  logic held_for_job;
+  logic pending_start;
+
+  assign pending_start = ctl_enable && u_estfrm.in_valid && u_estfrm.start_beat &&
+      !u_estfrm.capture_q && !est_job_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_expected <= 1'b0;
+      held_for_job     <= 1'b0;
+    end else begin
+      waiting_expected <= ctl_job_valid;
+      held_for_job     <= pending_start && job_waiting;
+    end
+  end
+
+  always @* begin
+    if (rst_n) begin
+      waiting_as_specified : assert (sch_job_waiting == waiting_expected);
+      start_held_for_waiting_job : assert (!pending_start || u_estfrm.in_ready == !job_waiting);
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
+      cover (held_for_job && est_take);
       cover (retire_bound_now && owns[0] && bound_count == 3'd2);
       cover (est_take && owned != 2'b00);
       cover (retire_now && taken_invalid[0] && bound_count != '0);

@@ -16,6 +16,7 @@ module pfd_fft_framer_props (
     input logic        job_slot,
     input logic        job_slot_free,
     input logic        job_stop,
+    input logic        job_waiting,
     input logic        done,
     input logic [ 1:0] done_code,
     input logic        capture_beat,
@@ -96,7 +97,8 @@ module pfd_fft_framer_props (
     ready_expected = 1'b1;
     if (start_ok) begin
       ready_expected = !(in_block || (enable && job_valid &&
-          (number_newer || (number_match && !job_slot_free))));
+          (number_newer || (number_match && !job_slot_free))) ||
+          (enable && !job_valid && job_waiting));
     end
     done_expected = ends_here;
     code_expected = ends_ok ? CodeOk : CodeMalformed;
@@ -247,6 +249,10 @@ module pfd_fft_framer_props (
   start_wait_seen :
   cover property (@(posedge clk) disable iff (!rst_n) start_wait);
 
+  held_for_waiting_job_seen :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_tvalid && start_ok && !in_block && enable && !job_valid && job_waiting);
+
 endmodule
 
 bind pfd_fft_framer pfd_fft_framer_props u_framer_props (
@@ -264,6 +270,7 @@ bind pfd_fft_framer pfd_fft_framer_props u_framer_props (
     .job_slot     (job_slot),
     .job_slot_free(job_slot_free),
     .job_stop     (job_stop),
+    .job_waiting  (job_waiting),
     .done         (done),
     .done_code    (done_code),
     .capture_beat (capture_beat),

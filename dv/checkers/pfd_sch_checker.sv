@@ -5,6 +5,7 @@ module pfd_sch_checker (
     input logic       s_axis_est_tready,
     input logic       ctl_job_valid,
     input logic       sch_job_take,
+    input logic       sch_job_waiting,
     input logic       sch_retire_valid,
     input logic       sch_fwd_start,
     input logic       sch_fwd_src,
@@ -115,6 +116,10 @@ module pfd_sch_checker (
   take_only_presented :
   assert property (@(posedge clk) disable iff (!rst_n) sch_job_take |-> ctl_job_valid)
   else $error("%m: job taken while none is presented");
+
+  waiting_follows_presented :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_job_waiting == $past(ctl_job_valid))
+  else $error("%m: sch_job_waiting differs from the presented job of the previous cycle");
 
   retire_only_taken :
   assert property (@(posedge clk) disable iff (!rst_n) sch_retire_valid |-> retires < takes)
@@ -385,7 +390,14 @@ module pfd_sch_estfrm_checker (
     input logic rd_slot,
     input logic [1:0] age_held,
     input logic skid_main,
-    input logic skid_second
+    input logic skid_second,
+    input logic ctl_enable,
+    input logic job_valid,
+    input logic job_waiting,
+    input logic in_valid,
+    input logic in_ready,
+    input logic start_beat,
+    input logic capture_q
 );
 
   // a stalled beat stays until it is taken
@@ -411,6 +423,16 @@ module pfd_sch_estfrm_checker (
   assert property (@(posedge clk) disable iff (!rst_n) !(write && rd_en && (slot_q == rd_slot)))
   else $error("%m: estimate slot written and read in one cycle");
 
+  // with no job to serve, a start beat waits exactly while a pushed job has not been taken
+  start_held_for_waiting_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_enable && in_valid && start_beat && !capture_q && !job_valid |-> in_ready == !job_waiting)
+  else $error("%m: start beat with no job: ready %0d while a job waits %0d", in_ready, job_waiting);
+
+  held_for_waiting_job_seen :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ctl_enable && in_valid && start_beat && !capture_q && !job_valid && job_waiting);
+
 endmodule
 
 bind pfd_sch pfd_sch_checker u_sch_checker (
@@ -420,6 +442,7 @@ bind pfd_sch pfd_sch_checker u_sch_checker (
     .s_axis_est_tready(s_axis_est_tready),
     .ctl_job_valid    (ctl_job_valid),
     .sch_job_take     (sch_job_take),
+    .sch_job_waiting  (sch_job_waiting),
     .sch_retire_valid (sch_retire_valid),
     .sch_fwd_start    (sch_fwd_start),
     .sch_fwd_src      (sch_fwd_src),
@@ -526,7 +549,14 @@ bind pfd_sch_estfrm pfd_sch_estfrm_checker u_estfrm_checker (
     .rd_slot          (rd_slot),
     .age_held         (u_skid_age.held_q),
     .skid_main        (u_skid.main_valid_q),
-    .skid_second      (u_skid.skid_valid_q)
+    .skid_second      (u_skid.skid_valid_q),
+    .ctl_enable       (ctl_enable),
+    .job_valid        (job_valid),
+    .job_waiting      (job_waiting),
+    .in_valid         (in_valid),
+    .in_ready         (in_ready),
+    .start_beat       (start_beat),
+    .capture_q        (capture_q)
 );
 
 // abort, watchdogs and failures of the processed job

@@ -22,6 +22,7 @@ module pfd_fft (
     s_axis_ant3_tuser,
     s_axis_ant3_tlast,
     ctl_enable,
+    sch_job_waiting,
     sch_bind_valid,
     sch_bind_slot,
     sch_bind_block,
@@ -101,6 +102,7 @@ module pfd_fft (
   input wire [PFD_TUSER_W-1:0] s_axis_ant3_tuser;
   input wire s_axis_ant3_tlast;
   input wire ctl_enable;
+  input wire sch_job_waiting;
   input wire sch_bind_valid;
   input wire sch_bind_slot;
   input wire [PFD_BLOCK_W-1:0] sch_bind_block;
@@ -274,6 +276,7 @@ module pfd_fft (
           .job_slot     (job_slot[port]),
           .job_slot_free(job_slot_free[port]),
           .job_stop     (job_stop[port]),
+          .job_waiting  (sch_job_waiting),
           .done         (framer_done[port]),
           .done_code    (framer_code[port*CODE_W+:CODE_W]),
           .done_peak    (framer_peak[port*PEAK_W+:PEAK_W]),

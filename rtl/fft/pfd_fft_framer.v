@@ -14,6 +14,7 @@ module pfd_fft_framer (
     job_slot,
     job_slot_free,
     job_stop,
+    job_waiting,
     done,
     done_code,
     done_peak,
@@ -55,6 +56,7 @@ module pfd_fft_framer (
   input wire job_slot;
   input wire job_slot_free;
   input wire job_stop;
+  input wire job_waiting;
   output reg done;
   output reg [CODE_W-1:0] done_code;
   output wire [PEAK_W-1:0] done_peak;
@@ -122,9 +124,10 @@ module pfd_fft_framer (
   // a start beat binds when it carries the job's number and the slot is free
   assign bind_here = !capturing && start_beat && enable && job_valid && number_match;
 
-  // beats held for another look: a newer number ends the job, a start beat ends a capture
+  // beats held for another look: a newer number ends the job, a start beat ends a capture, and
+  // with no job to serve a start beat waits for the job that pfd_sch has not announced yet
   assign hold_beat = start_beat && (capturing || (enable && job_valid && (number_newer ||
-      (number_match && !job_slot_free))));
+      (number_match && !job_slot_free))) || (enable && !job_valid && job_waiting));
 
   // the job's start beat waits for its slot to be released
   assign start_wait = s_tvalid && start_beat && !capturing && enable && job_valid &&

@@ -10,6 +10,7 @@ module pfd_sch (
     ctl_job_valid,
     ctl_job_desc,
     sch_job_take,
+    sch_job_waiting,
     sch_retire_valid,
     sch_retire_code,
     sch_retire_crc,
@@ -148,6 +149,7 @@ module pfd_sch (
   input wire ctl_job_valid;
   input wire [PFD_DESC_W-1:0] ctl_job_desc;
   output wire sch_job_take;
+  output wire sch_job_waiting;
   output wire sch_retire_valid;
   output wire [CODE_W-1:0] sch_retire_code;
   output wire [PFD_NU-1:0] sch_retire_crc;
@@ -296,6 +298,7 @@ module pfd_sch (
       .job_valid        (est_job_valid),
       .job_block        (est_job_block),
       .job_stop         (est_job_stop),
+      .job_waiting      (sch_job_waiting),
       .slot_free        (est_slot_free),
       .est_take         (est_take),
       .est_take_slot    (est_take_slot),
@@ -340,6 +343,7 @@ module pfd_sch (
       .ctl_abort_tag        (ctl_abort_tag),
       .ctl_rx_timeout       (ctl_rx_timeout),
       .sch_job_take         (sch_job_take),
+      .sch_job_waiting      (sch_job_waiting),
       .sch_bind_valid       (sch_bind_valid),
       .sch_bind_slot        (sch_bind_slot),
       .sch_bind_block       (sch_bind_block),

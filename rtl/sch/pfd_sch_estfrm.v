@@ -10,6 +10,7 @@ module pfd_sch_estfrm (
     job_valid,
     job_block,
     job_stop,
+    job_waiting,
     slot_free,
     est_take,
     est_take_slot,
@@ -54,6 +55,7 @@ module pfd_sch_estfrm (
   input wire job_valid;
   input wire [PFD_BLOCK_W-1:0] job_block;
   input wire job_stop;
+  input wire job_waiting;
   input wire [1:0] slot_free;
   output wire est_take;
   output wire est_take_slot;
@@ -160,7 +162,8 @@ module pfd_sch_estfrm (
   wire hold_wait = !capture_q && ours && block_same && !slot_available;
   wire hold_missing = !capture_q && ours && block_newer;
   wire hold_early = capture_q && in_valid && start_beat;
-  wire ready = !hold_wait && !hold_missing && !hold_early && !stop;
+  wire hold_pending = !capture_q && ctl_enable && in_valid && start_beat && !job_valid && job_waiting;
+  wire ready = !hold_wait && !hold_missing && !hold_early && !hold_pending && !stop;
   wire beat = in_valid && ready;
   wire take = beat && !capture_q && ours && block_same;
   wire capture_beat = beat && capture_q;

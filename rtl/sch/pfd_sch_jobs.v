@@ -8,6 +8,7 @@ module pfd_sch_jobs (
     ctl_abort_tag,
     ctl_rx_timeout,
     sch_job_take,
+    sch_job_waiting,
     sch_bind_valid,
     sch_bind_slot,
     sch_bind_block,
@@ -87,6 +88,7 @@ module pfd_sch_jobs (
   input wire [PFD_TAG_W-1:0] ctl_abort_tag;
   input wire [CYCLES_W-1:0] ctl_rx_timeout;
   output wire sch_job_take;
+  output reg sch_job_waiting;
   output reg sch_bind_valid;
   output reg sch_bind_slot;
   output reg [PFD_BLOCK_W-1:0] sch_bind_block;
@@ -193,6 +195,16 @@ module pfd_sch_jobs (
   wire take_slot = next_sslot_q;
   wire take = ctl_job_valid && !order_full && (job_invalid || (!ring_full && (rx_pending < 3'd2)));
   wire bind_job = take && !job_invalid;
+
+  // a presented job, so that a framer with no job keeps a start beat until the job is announced.
+  // INVALID jobs count too, or a valid job behind one would be missed in the cycle it is taken.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_job_waiting <= 1'b0;
+    end else begin
+      sch_job_waiting <= ctl_job_valid;
+    end
+  end
 
   // retirement
   wire order_head_invalid = order_invalid_q[order_head_q[ORDER_W-1:0]];

@@ -253,6 +253,7 @@ module pfd_top (
 
   // pfd_sch outputs
   wire sch_job_take;
+  wire sch_job_waiting;
   wire sch_retire_valid;
   wire [CODE_W-1:0] sch_retire_code;
   wire [PFD_NU-1:0] sch_retire_crc;
@@ -413,6 +414,7 @@ module pfd_top (
       .s_axis_ant3_tuser    (s_axis_ant3_tuser),
       .s_axis_ant3_tlast    (s_axis_ant3_tlast),
       .ctl_enable           (ctl_enable),
+      .sch_job_waiting      (sch_job_waiting),
       .sch_bind_valid       (sch_bind_valid),
       .sch_bind_slot        (sch_bind_slot),
       .sch_bind_block       (sch_bind_block),
@@ -651,6 +653,7 @@ module pfd_top (
       .ctl_job_valid        (ctl_job_valid),
       .ctl_job_desc         (ctl_job_desc),
       .sch_job_take         (sch_job_take),
+      .sch_job_waiting      (sch_job_waiting),
       .sch_retire_valid     (sch_retire_valid),
       .sch_retire_code      (sch_retire_code),
       .sch_retire_crc       (sch_retire_crc),

@@ -118,6 +118,7 @@ module tb_fft;
       .s_axis_ant3_tuser    (tuser[3]),
       .s_axis_ant3_tlast    (tlast[3]),
       .ctl_enable           (ctl_enable),
+      .sch_job_waiting      (1'b0),
       .sch_bind_valid       (sch_bind_valid),
       .sch_bind_slot        (sch_bind_slot),
       .sch_bind_block       (sch_bind_block),
