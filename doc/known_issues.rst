@@ -67,5 +67,9 @@ Weaknesses
 - ``sch-spectra-sim``, which shows the ``pfd_sch`` checker's read-before-write assertion firing on
   M14 under a forward engine that pauses, runs in the first simulator only, because it switches
   assertions off by scope, which Verilator applies to every assertion.
+- A port with no job holds a start beat while ``pfd_sch`` sees a pushed job that it has not
+  taken, but ``ctl_job_valid`` is low for the few cycles in which ``pfd_ctl`` steps over aborted
+  queue entries. A start beat that arrives then at a port with no job is discarded with its block.
+  No test places a start beat in those cycles.
 - The mutant table holds 29 rows, because the line of M12 (``pfd_ilv_build``) is gone with the
   new permutation banks. No row has been drawn to replace it.
