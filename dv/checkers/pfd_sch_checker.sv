@@ -845,7 +845,8 @@ module pfd_sch_seq_env_checker (
     input logic [1:0] dec_done_valid,
     input logic       busy_proc,
     input logic       slv_q0_valid,
-    input logic       pass_start
+    input logic       pass_start,
+    input logic       time_pass_take
 );
 
   logic gains_taken;
@@ -865,27 +866,6 @@ module pfd_sch_seq_env_checker (
   decode_after_gains :
   assert property (@(posedge clk) disable iff (!rst_n) dec_done_valid != 2'b00 |-> gains_taken)
   else $error("%m: decode result before any gains since reset");
-
-endmodule
-
-// the time pass reads the gains of pfd_sch_seq only after gains have come
-module pfd_sch_gain_use_checker (
-    input logic clk,
-    input logic rst_n,
-    input logic slv_q0_valid,
-    input logic pass_start,
-    input logic time_pass_take
-);
-
-  logic gains_taken;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gains_taken <= 1'b0;
-    end else if (slv_q0_valid && !pass_start) begin
-      gains_taken <= 1'b1;
-    end
-  end
 
   time_pass_after_gains :
   assert property (@(posedge clk) disable iff (!rst_n) time_pass_take |-> gains_taken)
@@ -911,18 +891,11 @@ bind pfd_sch_spectra pfd_sch_spectra_env_checker u_spectra_env_checker (
     .needed         (needed)
 );
 
-bind pfd_sch_seq pfd_sch_seq_env_checker u_seq_env_checker (
+bind pfd_sch pfd_sch_seq_env_checker u_seq_env_checker (
     .clk           (clk),
     .rst_n         (rst_n),
     .dec_done_valid(dec_done_valid),
-    .busy_proc     (busy_proc),
-    .slv_q0_valid  (slv_q0_valid),
-    .pass_start    (pass_start)
-);
-
-bind pfd_sch pfd_sch_gain_use_checker u_gain_use_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
+    .busy_proc     (sch_busy_proc),
     .slv_q0_valid  (slv_q0_valid),
     .pass_start    (pass_start),
     .time_pass_take(u_buf.u_soft.tz_s1)
