@@ -159,6 +159,15 @@ ages with valid flags and returns the smallest valid one plus one cycle (saturat
 none is valid. It compares every pair at once and selects the winner one-hot, so its depth is one
 comparator beside one incrementer.
 
+Watchdog
+--------
+
+``pfd_watchdog`` counts the cycles since its last restart while ``active`` is high, saturating at
+``2^COUNT_W - 1``. It restarts when ``active`` is low, when ``restart`` is high, while ``limit`` is
+zero and in the first cycle of a new ``limit``. ``expire`` is high in the cycle in which the count,
+zero in the cycle of a restart, equals a nonzero ``limit``. The input watchdog of ``pfd_sch_jobs``
+and the processing watchdog of ``pfd_sch_seq`` are instances of it.
+
 FIFO
 ----
 

@@ -8,3 +8,4 @@ rtl/common/pfd_skid.v
 rtl/common/pfd_skid_age.v
 rtl/common/pfd_age_min.v
 rtl/common/pfd_fifo.v
+rtl/common/pfd_watchdog.v

@@ -13,7 +13,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang --top pfd_sch_seq_fv +incdir+rtl/include -f formal/mutants/pfd_sch_seq.f mutant.v formal/mutants/pfd_sch_seq_fv.sv
+read_slang --top pfd_sch_seq_fv +incdir+rtl/include rtl/common/pfd_watchdog.v -f formal/mutants/pfd_sch_seq.f mutant.v formal/mutants/pfd_sch_seq_fv.sv
 prep -top pfd_sch_seq_fv
 # out-of-range bits of indexed selects are x after mapping, and both copies get 0 for them
 flatten

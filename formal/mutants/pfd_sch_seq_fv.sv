@@ -438,8 +438,8 @@ module pfd_sch_seq_fv (
       assert (u_original.fail_q == u_mutant.fail_q);
       assert (u_original.fail_code_q == u_mutant.fail_code_q);
       assert (u_original.dropped_q == u_mutant.dropped_q);
-      assert (u_original.idle_count_q == u_mutant.idle_count_q);
-      assert (u_original.idle_limit_q == u_mutant.idle_limit_q);
+      assert (u_original.u_watchdog.count_q == u_mutant.u_watchdog.count_q);
+      assert (u_original.u_watchdog.limit_q == u_mutant.u_watchdog.limit_q);
       assert (u_original.drain_q == u_mutant.drain_q);
       assert (u_original.u_iter.sch_rel_valid == u_mutant.u_iter.sch_rel_valid);
       assert (u_original.u_iter.sch_rel_send == u_mutant.u_iter.sch_rel_send);

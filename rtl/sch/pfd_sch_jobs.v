@@ -259,27 +259,28 @@ module pfd_sch_jobs (
 
   reg [ENTRY_W:0] watch_prev_q;
   reg watch_prev_valid_q;
-  reg [CYCLES_W-1:0] watch_count_q;
-  reg [CYCLES_W-1:0] watch_limit_q;
+  wire watch_timeout;
 
-  wire watch_off = (ctl_rx_timeout == {CYCLES_W{1'b0}});
-  wire watch_restart = !watch_valid || !watch_prev_valid_q || (watch_ptr != watch_prev_q) || watch_beat ||
-      watch_off || (ctl_rx_timeout != watch_limit_q);
-  wire [CYCLES_W-1:0] watch_count = watch_restart ? {CYCLES_W{1'b0}} :
-      (&watch_count_q) ? watch_count_q : watch_count_q + 1'b1;
-  wire watch_expire = watch_valid && !watch_off && (watch_count == ctl_rx_timeout) && !fail_q[watch_index];
+  pfd_watchdog #(
+      .COUNT_W(CYCLES_W)
+  ) u_watchdog (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .active (watch_valid),
+      .restart(!watch_prev_valid_q || (watch_ptr != watch_prev_q) || watch_beat),
+      .limit  (ctl_rx_timeout),
+      .expire (watch_timeout)
+  );
+
+  wire watch_expire = watch_timeout && !fail_q[watch_index];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       watch_prev_q       <= {(ENTRY_W + 1) {1'b0}};
       watch_prev_valid_q <= 1'b0;
-      watch_count_q      <= {CYCLES_W{1'b0}};
-      watch_limit_q      <= {CYCLES_W{1'b0}};
     end else begin
       watch_prev_q       <= watch_ptr;
       watch_prev_valid_q <= watch_valid;
-      watch_count_q      <= watch_count;
-      watch_limit_q      <= ctl_rx_timeout;
     end
   end
 

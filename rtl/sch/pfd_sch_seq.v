@@ -231,8 +231,6 @@ module pfd_sch_seq (
   reg fail_q;
   reg [CODE_W-1:0] fail_code_q;
   reg dropped_q;
-  reg [TIMER_W-1:0] idle_count_q;
-  reg [TIMER_W-1:0] idle_limit_q;
   reg [1:0] drain_q;
 
   // state of the users and of the inverse feed
@@ -329,21 +327,18 @@ module pfd_sch_seq (
 
   // processing watchdog, restarted by every sign of progress
   wire processing = (proc_q == P_FRONT) || (proc_q == P_ITER) || (proc_q == P_DRAIN);
-  wire watchdog_off = (ctl_proc_timeout == {TIMER_W{1'b0}});
-  wire idle_restart = !processing || progress || watchdog_off || (ctl_proc_timeout != idle_limit_q);
-  wire [TIMER_W-1:0] idle_count = idle_restart ? {TIMER_W{1'b0}} :
-      (&idle_count_q) ? idle_count_q : idle_count_q + 1'b1;
-  wire watchdog_expire = processing && !watchdog_off && (idle_count == ctl_proc_timeout);
+  wire watchdog_expire;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      idle_count_q <= {TIMER_W{1'b0}};
-      idle_limit_q <= {TIMER_W{1'b0}};
-    end else begin
-      idle_count_q <= idle_count;
-      idle_limit_q <= ctl_proc_timeout;
-    end
-  end
+  pfd_watchdog #(
+      .COUNT_W(TIMER_W)
+  ) u_watchdog (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .active (processing),
+      .restart(progress),
+      .limit  (ctl_proc_timeout),
+      .expire (watchdog_expire)
+  );
 
   // the first failure of the job in processing decides its code, recorded a cycle after it is seen
   wire fail_parity = parity_event && processing;
