@@ -183,7 +183,7 @@ fi
 
 # the enabled rows run side by side, each in its own copy
 jobs=${MUTANT_JOBS:-$(nproc)}
-export -f run_one
+export -f run_one list_words
 export table out_dir timeout_seconds make_cmd sby_cmd test_override
 awk -F'\t' '!/^#/ && $1 != "id" { print $1 "\t" $2 }' "$table" | while IFS=$'\t' read -r id unit; do
   grep -qxF -- "$unit" <<<"$enabled" && echo "$id"
