@@ -92,8 +92,9 @@ unit and top-level testbenches in both simulators, the model self-checks and a s
 comparison, `make elab` reads the whole design in synthesis and refuses latches, combinational
 loops and undriven or multiply driven nets, and `make mutants` applies the deliberate one-line
 faults of `dv/mutants/mutants.tsv` to copies of the tree for the units listed in
-`dv/mutants/enabled_units.txt` and requires the named test to catch each one, or an equivalence
-check to prove the changed unit equal to the original. `make synth`, `make ber`, `make ber-qam`,
+`dv/mutants/enabled_units.txt` and requires the named test to catch each one, or a proof, by the
+equivalence checker or by a formal miter of the changed module against the original, that the
+change is equal to the original. `make synth`, `make ber`, `make ber-qam`,
 `make formal` and `make coverage` run outside that command. The models need Python 3
 with numpy and scipy.
 
