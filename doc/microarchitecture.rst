@@ -88,6 +88,36 @@ Signals are listed once, at their driver. Widths come from ``pfd_defs.vh``. A co
 ``{imag, real}``. "Pulse" means high for one cycle. Streams without ``ready`` are never stalled
 by their receiver.
 
+Flush
+~~~~~
+
+``pfd_sch`` drives ``sch_flush`` to ``pfd_fft``, ``pfd_slv``, ``pfd_ic``, ``pfd_map``, ``pfd_ilv``
+and ``pfd_dec``. It is high for exactly ``PFD_FLUSH_CYCLES`` (8) consecutive cycles when a job
+stopped by the processing watchdog is flushed, and only while no other job is processed, because
+the next job's front transform starts only after the flushed job has retired. ``pfd_sch`` raises it
+only while ``dec_bits_idle`` is high after its ``sch_dec_drop``, so no packet is pending or in flight.
+
+Each unit registers ``sch_flush`` once at its boundary. While the registered copy is high, every
+control register of the unit's processing path holds its reset value (valid flags, state machines,
+counters, FIFO and buffer pointers, buffer ownership flags and the job's accumulators) and every
+input of the processing path is ignored. Data registers and RAM contents are left as they are.
+From the cycle after the registered copy falls, the unit is in the state that reset leaves it in,
+apart from what it keeps, and it drives no beat, request or pulse of the processing path until new
+work arrives. A read issued before the flush may still raise the unit's ``perr`` up to two cycles
+after the registered copy rises, and ``pfd_sch`` ignores it.
+
+========= ====================================================================================
+unit      kept through a flush
+========= ====================================================================================
+pfd_fft   the framers, the binder, the sample slots and their flags, since reception is not
+          flushed. Only the forward and inverse engines are flushed
+pfd_ilv   the permutation banks, their valid, kind and damage flags, and the builder, so a
+          load, commit or rebuild in progress goes on
+pfd_dec   the trellis tables with their predecessor build, and the bit packer with its output
+          FIFO. Both hard-decision buffers of each lane are free after the flush
+others    nothing
+========= ====================================================================================
+
 pfd_ctl
 ~~~~~~~
 

@@ -1,6 +1,7 @@
 module pfd_dec (
     clk,
     rst_n,
+    sch_flush,
     ilv_dec_valid,
     ilv_dec_ready,
     ilv_dec_data,
@@ -59,6 +60,7 @@ module pfd_dec (
 
   input wire clk;
   input wire rst_n;
+  input wire sch_flush;
   input wire [LANES-1:0] ilv_dec_valid;
   output wire [LANES-1:0] ilv_dec_ready;
   input wire [LANES*LLR_PAIR_W-1:0] ilv_dec_data;

@@ -1,6 +1,7 @@
 module pfd_fft (
     clk,
     rst_n,
+    sch_flush,
     s_axis_ant0_tvalid,
     s_axis_ant0_tready,
     s_axis_ant0_tdata,
@@ -81,6 +82,7 @@ module pfd_fft (
 
   input wire clk;
   input wire rst_n;
+  input wire sch_flush;
   input wire s_axis_ant0_tvalid;
   output wire s_axis_ant0_tready;
   input wire [SAMPLE_W-1:0] s_axis_ant0_tdata;

@@ -1,6 +1,7 @@
 module pfd_ic (
     clk,
     rst_n,
+    sch_flush,
     sch_pass_valid,
     sch_pass_first,
     sch_pass_last,
@@ -57,6 +58,7 @@ module pfd_ic (
 
   input wire clk;
   input wire rst_n;
+  input wire sch_flush;
   input wire sch_pass_valid;
   input wire sch_pass_first;
   input wire sch_pass_last;

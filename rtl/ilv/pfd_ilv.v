@@ -1,6 +1,7 @@
 module pfd_ilv (
     clk,
     rst_n,
+    sch_flush,
     ctl_perm_cfg_valid,
     ctl_perm_bank,
     ctl_perm_kind,
@@ -57,6 +58,7 @@ module pfd_ilv (
 
   input wire clk;
   input wire rst_n;
+  input wire sch_flush;
   input wire ctl_perm_cfg_valid;
   input wire [BANK_W-1:0] ctl_perm_bank;
   input wire ctl_perm_kind;

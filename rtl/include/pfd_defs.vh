@@ -12,6 +12,7 @@ localparam integer PFD_PREFIX_MAX = 128;
 localparam integer PFD_ITER_MAX = 8;
 localparam integer PFD_QUEUE_DEPTH = 16;
 localparam integer PFD_BANKS = 16;
+localparam integer PFD_FLUSH_CYCLES = 8;
 
 // port formats
 localparam integer PFD_SAMPLE_W = 16;

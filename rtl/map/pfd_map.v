@@ -1,6 +1,7 @@
 module pfd_map (
     clk,
     rst_n,
+    sch_flush,
     sch_ctx_valid,
     sch_ctx_user,
     sch_ctx_mode,
@@ -47,6 +48,7 @@ module pfd_map (
 
   input wire clk;
   input wire rst_n;
+  input wire sch_flush;
   input wire sch_ctx_valid;
   input wire [USER_W-1:0] sch_ctx_user;
   input wire sch_ctx_mode;

@@ -125,6 +125,7 @@ module pfd_sch (
     dec_bits_idle,
     dec_bits_beat,
     sch_dec_drop,
+    sch_flush,
     dec_perr
 );
 
@@ -264,6 +265,7 @@ module pfd_sch (
   input wire dec_bits_idle;
   input wire dec_bits_beat;
   output wire sch_dec_drop;
+  output wire sch_flush;
   input wire dec_perr;
 
   // estimates framer and slots
@@ -583,5 +585,8 @@ module pfd_sch (
       sch_parity_err <= parity_event;
     end
   end
+
+  // flush of a job stopped by the processing watchdog
+  assign sch_flush = 1'b0;
 
 endmodule

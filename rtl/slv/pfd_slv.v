@@ -1,6 +1,7 @@
 module pfd_slv (
     clk,
     rst_n,
+    sch_flush,
     sch_pass_valid,
     sch_pass_pos,
     sch_pass_first,
@@ -40,6 +41,7 @@ module pfd_slv (
 
   input wire clk;
   input wire rst_n;
+  input wire sch_flush;
   input wire sch_pass_valid;
   input wire [POS_W-1:0] sch_pass_pos;
   input wire sch_pass_first;

@@ -268,6 +268,7 @@ module pfd_top (
   wire sch_rx_stop;
   wire sch_rx_stop_slot;
   wire sch_dec_drop;
+  wire sch_flush;
   wire [PFD_BLOCK_W-1:0] sch_bind_block;
   wire [PFD_NA-1:0] sch_bind_mask;
   wire [7:0] sch_bind_prefix;
@@ -393,6 +394,7 @@ module pfd_top (
   pfd_fft u_fft (
       .clk                  (clk),
       .rst_n                (rst_sync_n),
+      .sch_flush            (sch_flush),
       .s_axis_ant0_tvalid   (s_axis_ant0_tvalid),
       .s_axis_ant0_tready   (s_axis_ant0_tready),
       .s_axis_ant0_tdata    (s_axis_ant0_tdata),
@@ -459,6 +461,7 @@ module pfd_top (
   pfd_slv u_slv (
       .clk            (clk),
       .rst_n          (rst_sync_n),
+      .sch_flush      (sch_flush),
       .sch_pass_valid (sch_pass_valid),
       .sch_pass_pos   (sch_pass_pos),
       .sch_pass_first (sch_pass_first),
@@ -482,6 +485,7 @@ module pfd_top (
   pfd_ic u_ic (
       .clk           (clk),
       .rst_n         (rst_sync_n),
+      .sch_flush     (sch_flush),
       .sch_pass_valid(sch_pass_valid),
       .sch_pass_first(sch_pass_first),
       .sch_pass_last (sch_pass_last),
@@ -525,6 +529,7 @@ module pfd_top (
   pfd_map u_map (
       .clk          (clk),
       .rst_n        (rst_sync_n),
+      .sch_flush    (sch_flush),
       .sch_ctx_valid(sch_ctx_valid),
       .sch_ctx_user (sch_ctx_user),
       .sch_ctx_mode (sch_ctx_mode),
@@ -560,6 +565,7 @@ module pfd_top (
   pfd_ilv u_ilv (
       .clk               (clk),
       .rst_n             (rst_sync_n),
+      .sch_flush         (sch_flush),
       .ctl_perm_cfg_valid(ctl_perm_cfg_valid),
       .ctl_perm_bank     (ctl_perm_bank),
       .ctl_perm_kind     (ctl_perm_kind),
@@ -605,6 +611,7 @@ module pfd_top (
   pfd_dec u_dec (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
+      .sch_flush           (sch_flush),
       .ilv_dec_valid       (ilv_dec_valid),
       .ilv_dec_ready       (ilv_dec_ready),
       .ilv_dec_data        (ilv_dec_data),
@@ -768,6 +775,7 @@ module pfd_top (
       .dec_bits_idle        (dec_bits_idle),
       .dec_bits_beat        (dec_bits_beat),
       .sch_dec_drop         (sch_dec_drop),
+      .sch_flush            (sch_flush),
       .dec_perr             (dec_perr)
   );
 
