@@ -2,6 +2,7 @@
 # usage: dv/mutants/draw.sh [COUNT]   (from the repository root; SEED=N repeats a draw)
 # Draws COUNT new lines (30 by default), half in control logic and half in datapath, from the units'
 # RTL, picks a fault for each from the operator list and appends the rows to dv/mutants/mutants.tsv.
+# CLASS=control or CLASS=datapath draws all COUNT lines from that class, to restore the balance.
 set -euo pipefail
 
 count=${1:-30}
@@ -147,8 +148,14 @@ add_row() {
 # at most two lines of a file in one draw, so that long tables do not dominate
 declare -A per_file=()
 deferred=()
-draw_class control $((count / 2))
+case "${CLASS:-}" in
+  "") control_wanted=$((count / 2)) ;;
+  control) control_wanted=$count ;;
+  datapath) control_wanted=0 ;;
+  *) echo "draw: CLASS must be control or datapath" >&2; exit 1 ;;
+esac
+draw_class control "$control_wanted"
 control=$drawn
-draw_class datapath $((count - count / 2))
+draw_class datapath $((count - control_wanted))
 datapath=$drawn
 echo "drew $control control and $datapath datapath lines into $table"
