@@ -71,5 +71,3 @@ Weaknesses
   taken, but ``ctl_job_valid`` is low for the few cycles in which ``pfd_ctl`` steps over aborted
   queue entries. A start beat that arrives then at a port with no job is discarded with its block.
   No test places a start beat in those cycles.
-- The mutant table holds 29 rows, because the line of M12 (``pfd_ilv_build``) is gone with the
-  new permutation banks. No row has been drawn to replace it.
