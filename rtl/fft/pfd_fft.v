@@ -320,6 +320,20 @@ module pfd_fft (
       .perr        (slots_perr)
   );
 
+  // flush copies, one per engine to split the fan-out; reception is never flushed
+  reg fwd_flush_q;
+  reg inv_flush_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_flush_q <= 1'b0;
+      inv_flush_q <= 1'b0;
+    end else begin
+      fwd_flush_q <= sch_flush;
+      inv_flush_q <= sch_flush;
+    end
+  end
+
   // forward engine and its source
   wire                  engine_valid;
   wire [IN_SHIFT_W-1:0] engine_shift;
@@ -330,6 +344,7 @@ module pfd_fft (
   pfd_fft_feed u_feed (
       .clk          (clk),
       .rst_n        (rst_n),
+      .flush        (fwd_flush_q),
       .start        (sch_fwd_start),
       .start_source (sch_fwd_src),
       .start_slot   (sch_fwd_slot),
@@ -353,6 +368,7 @@ module pfd_fft (
   pfd_fft_fwd u_fwd (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (fwd_flush_q),
       .in_valid (engine_valid),
       .in_shift (engine_shift),
       .in_soft  (engine_soft),
@@ -370,6 +386,7 @@ module pfd_fft (
   pfd_fft_inv u_inv (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (inv_flush_q),
       .in_valid (sch_inv_valid),
       .in_data  (sch_inv_data),
       .in_sh    (sch_inv_sh),

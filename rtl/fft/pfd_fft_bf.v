@@ -7,6 +7,7 @@ module pfd_fft_bf #(
 ) (
     input  wire               clk,
     input  wire               rst_n,
+    input  wire               flush,
     input  wire               in_valid,
     input  wire [        8:0] in_index,
     input  wire [ 4*IN_W-1:0] in_data,
@@ -65,6 +66,9 @@ module pfd_fft_bf #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      out_valid <= 1'b0;
+      out_index <= 9'd0;
+    end else if (flush) begin
       out_valid <= 1'b0;
       out_index <= 9'd0;
     end else begin

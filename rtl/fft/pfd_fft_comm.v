@@ -4,6 +4,7 @@ module pfd_fft_comm #(
 ) (
     input  wire               clk,
     input  wire               rst_n,
+    input  wire               flush,
     input  wire               in_valid,
     input  wire [        8:0] in_index,
     input  wire [4*WIDTH-1:0] in_data,
@@ -62,6 +63,7 @@ module pfd_fft_comm #(
       ) u_early (
           .clk      (clk),
           .rst_n    (rst_n),
+          .flush    (flush),
           .push     (early_push),
           .push_data(early_push_data),
           .pop      (early_pop),
@@ -75,6 +77,7 @@ module pfd_fft_comm #(
       ) u_late (
           .clk      (clk),
           .rst_n    (rst_n),
+          .flush    (flush),
           .push     (late_push),
           .push_data(in_lane_1),
           .pop      (late_pop),
@@ -88,6 +91,7 @@ module pfd_fft_comm #(
       ) u_early (
           .clk      (clk),
           .rst_n    (rst_n),
+          .flush    (flush),
           .push     (early_push),
           .push_data(early_push_data),
           .pop      (early_pop),
@@ -100,6 +104,7 @@ module pfd_fft_comm #(
       ) u_late (
           .clk      (clk),
           .rst_n    (rst_n),
+          .flush    (flush),
           .push     (late_push),
           .push_data(in_lane_1),
           .pop      (late_pop),
@@ -116,6 +121,11 @@ module pfd_fft_comm #(
   // the drain of a block always ends before the next block reaches its second half
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      drain_left <= {(SWAP + 1) {1'b0}};
+      out_count  <= 9'd0;
+      out_valid  <= 1'b0;
+      out_index  <= 9'd0;
+    end else if (flush) begin
       drain_left <= {(SWAP + 1) {1'b0}};
       out_count  <= 9'd0;
       out_valid  <= 1'b0;

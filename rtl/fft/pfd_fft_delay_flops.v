@@ -3,9 +3,10 @@ module pfd_fft_delay_flops #(
     parameter integer WIDTH = 32
 ) (
     input  wire             clk,
-    // a one-entry line has no pointers, so it needs neither the reset nor the pop
+    // a one-entry line has no pointers, so it needs no reset, flush or pop
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire             rst_n,
+    input  wire             flush,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire             push,
     input  wire [WIDTH-1:0] push_data,
@@ -39,6 +40,9 @@ module pfd_fft_delay_flops #(
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
+          write_ptr <= {PTR_W{1'b0}};
+          read_ptr  <= {PTR_W{1'b0}};
+        end else if (flush) begin
           write_ptr <= {PTR_W{1'b0}};
           read_ptr  <= {PTR_W{1'b0}};
         end else begin

@@ -4,6 +4,7 @@ module pfd_fft_delay_ram #(
 ) (
     input  wire             clk,
     input  wire             rst_n,
+    input  wire             flush,
     input  wire             push,
     input  wire [WIDTH-1:0] push_data,
     input  wire             pop,
@@ -24,6 +25,11 @@ module pfd_fft_delay_ram #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      write_ptr  <= {ADDR_W{1'b0}};
+      read_ptr   <= {ADDR_W{1'b0}};
+      stored     <= {(ADDR_W + 1) {1'b0}};
+      head_valid <= 1'b0;
+    end else if (flush) begin
       write_ptr  <= {ADDR_W{1'b0}};
       read_ptr   <= {ADDR_W{1'b0}};
       stored     <= {(ADDR_W + 1) {1'b0}};

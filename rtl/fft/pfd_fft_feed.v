@@ -1,6 +1,7 @@
 module pfd_fft_feed (
     clk,
     rst_n,
+    flush,
     start,
     start_source,
     start_slot,
@@ -33,6 +34,7 @@ module pfd_fft_feed (
 
   input wire clk;
   input wire rst_n;
+  input wire flush;
   input wire start;
   input wire start_source;
   input wire start_slot;
@@ -72,7 +74,7 @@ module pfd_fft_feed (
   assign slot_ending = slot_active && (slot_beat == LAST_BEAT);
   assign gather_taken = gather_active && gather_valid;
   assign gather_ending = gather_taken && (gather_beat == LAST_BEAT);
-  assign idle = (!slot_active && !gather_active) || slot_ending || gather_ending;
+  assign idle = !flush && ((!slot_active && !gather_active) || slot_ending || gather_ending);
   assign take_start = start && idle;
   assign slot_start = take_start && !start_source;
   assign gather_start = take_start && start_source;
@@ -85,6 +87,18 @@ module pfd_fft_feed (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      slot_active      <= 1'b0;
+      slot_beat        <= {BEAT_W{1'b0}};
+      selected_slot    <= 1'b0;
+      selected_antenna <= {ANT_W{1'b0}};
+      gather_active    <= 1'b0;
+      gather_beat      <= {BEAT_W{1'b0}};
+      shift            <= {IN_SHIFT_W{1'b0}};
+      soft_source      <= 1'b0;
+      engine_valid     <= 1'b0;
+      engine_shift     <= {IN_SHIFT_W{1'b0}};
+      engine_soft      <= 1'b0;
+    end else if (flush) begin
       slot_active      <= 1'b0;
       slot_beat        <= {BEAT_W{1'b0}};
       selected_slot    <= 1'b0;

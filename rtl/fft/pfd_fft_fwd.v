@@ -1,6 +1,7 @@
 module pfd_fft_fwd (
     clk,
     rst_n,
+    flush,
     in_valid,
     in_shift,
     in_soft,
@@ -19,6 +20,7 @@ module pfd_fft_fwd (
 
   input wire clk;
   input wire rst_n;
+  input wire flush;
   input wire in_valid;
   input wire [IN_SHIFT_W-1:0] in_shift;
   input wire in_soft;
@@ -42,6 +44,8 @@ module pfd_fft_fwd (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      in_count <= 9'd0;
+    end else if (flush) begin
       in_count <= 9'd0;
     end else if (in_valid) begin
       in_count <= in_count + 1'b1;
@@ -100,6 +104,7 @@ module pfd_fft_fwd (
       ) u_bf (
           .clk      (clk),
           .rst_n    (rst_n),
+          .flush    (flush),
           .in_valid (sec_in_valid),
           .in_index (sec_in_index),
           .in_data  (sec_in_data),
@@ -116,6 +121,7 @@ module pfd_fft_fwd (
         ) u_rotator (
             .clk      (clk),
             .rst_n    (rst_n),
+            .flush    (flush),
             .in_valid (bf_valid),
             .in_index (bf_index),
             .in_data  (bf_data),
@@ -136,6 +142,7 @@ module pfd_fft_fwd (
         ) u_comm (
             .clk      (clk),
             .rst_n    (rst_n),
+            .flush    (flush),
             .in_valid (rot_valid),
             .in_index (rot_index),
             .in_data  (rot_data),
@@ -179,6 +186,9 @@ module pfd_fft_fwd (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      soft_queue <= {FLAGS{1'b0}};
+      soft_count <= 3'd0;
+    end else if (flush) begin
       soft_queue <= {FLAGS{1'b0}};
       soft_count <= 3'd0;
     end else begin
@@ -232,6 +242,9 @@ module pfd_fft_fwd (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      result_valid <= 1'b0;
+      result_index <= 9'd0;
+    end else if (flush) begin
       result_valid <= 1'b0;
       result_index <= 9'd0;
     end else begin

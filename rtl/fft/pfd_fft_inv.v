@@ -1,6 +1,7 @@
 module pfd_fft_inv (
     clk,
     rst_n,
+    flush,
     in_valid,
     in_data,
     in_sh,
@@ -18,6 +19,7 @@ module pfd_fft_inv (
 
   input wire clk;
   input wire rst_n;
+  input wire flush;
   input wire in_valid;
   input wire [PFD_YPAIR_W-1:0] in_data;
   input wire [PFD_SHIFT_W-1:0] in_sh;
@@ -42,6 +44,10 @@ module pfd_fft_inv (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      head_valid <= 1'b0;
+      head_index <= {BEAT_W{1'b0}};
+      in_count   <= {BEAT_W{1'b0}};
+    end else if (flush) begin
       head_valid <= 1'b0;
       head_index <= {BEAT_W{1'b0}};
       in_count   <= {BEAT_W{1'b0}};
@@ -103,6 +109,7 @@ module pfd_fft_inv (
         ) u_rotator (
             .clk      (clk),
             .rst_n    (rst_n),
+            .flush    (flush),
             .in_valid (sec_in_valid),
             .in_index (sec_in_index),
             .in_data  (sec_in_data),
@@ -126,6 +133,7 @@ module pfd_fft_inv (
       ) u_bf (
           .clk      (clk),
           .rst_n    (rst_n),
+          .flush    (flush),
           .in_valid (rot_valid),
           .in_index (rot_index),
           .in_data  (rot_data),
@@ -141,6 +149,7 @@ module pfd_fft_inv (
         ) u_comm (
             .clk      (clk),
             .rst_n    (rst_n),
+            .flush    (flush),
             .in_valid (bf_valid),
             .in_index (bf_index),
             .in_data  (bf_data),
@@ -193,6 +202,10 @@ module pfd_fft_inv (
       sh_held      <= {PFD_SHIFT_W{1'b0}};
       scaled_valid <= 1'b0;
       scaled_index <= {BEAT_W{1'b0}};
+    end else if (flush) begin
+      sh_held      <= {PFD_SHIFT_W{1'b0}};
+      scaled_valid <= 1'b0;
+      scaled_index <= {BEAT_W{1'b0}};
     end else begin
       if (last_valid && (last_index == {BEAT_W{1'b0}})) begin
         sh_held <= in_sh;
@@ -241,6 +254,10 @@ module pfd_fft_inv (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      result_valid <= 1'b0;
+      result_index <= {BEAT_W{1'b0}};
+      result_sat   <= 2'b00;
+    end else if (flush) begin
       result_valid <= 1'b0;
       result_index <= {BEAT_W{1'b0}};
       result_sat   <= 2'b00;

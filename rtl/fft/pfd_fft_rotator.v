@@ -5,6 +5,7 @@ module pfd_fft_rotator #(
 ) (
     input  wire               clk,
     input  wire               rst_n,
+    input  wire               flush,
     input  wire               in_valid,
     input  wire [        8:0] in_index,
     input  wire [4*WIDTH-1:0] in_data,
@@ -42,6 +43,10 @@ module pfd_fft_rotator #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      next_index <= 9'd0;
+      exponent_0 <= {EXP_W{1'b0}};
+      exponent_1 <= {EXP_W{1'b0}};
+    end else if (flush) begin
       next_index <= 9'd0;
       exponent_0 <= {EXP_W{1'b0}};
       exponent_1 <= {EXP_W{1'b0}};
@@ -84,6 +89,15 @@ module pfd_fft_rotator #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_t   <= 1'b0;
+      valid_s0  <= 1'b0;
+      valid_s1  <= 1'b0;
+      out_valid <= 1'b0;
+      index_t   <= 9'd0;
+      index_s0  <= 9'd0;
+      index_s1  <= 9'd0;
+      out_index <= 9'd0;
+    end else if (flush) begin
       valid_t   <= 1'b0;
       valid_s0  <= 1'b0;
       valid_s1  <= 1'b0;

@@ -97,6 +97,17 @@ module pfd_ic (
   output wire [PFD_PAIR_W-1:0] ic_tz_data;
   output wire ic_tz_last;
 
+  // flush copy
+  reg flush_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= sch_flush;
+    end
+  end
+
   // expected spectrum and residual
   wire resid_valid;
   wire resid_first;
@@ -108,6 +119,7 @@ module pfd_ic (
   pfd_ic_resid u_resid (
       .clk           (clk),
       .rst_n         (rst_n),
+      .flush         (flush_q),
       .sch_pass_valid(sch_pass_valid),
       .sch_pass_first(sch_pass_first),
       .sch_pass_last (sch_pass_last),
@@ -135,6 +147,9 @@ module pfd_ic (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      write_ptr_q <= {DELAY_ADDR_W{1'b0}};
+      read_ptr_q  <= {DELAY_ADDR_W{1'b0}};
+    end else if (flush_q) begin
       write_ptr_q <= {DELAY_ADDR_W{1'b0}};
       read_ptr_q  <= {DELAY_ADDR_W{1'b0}};
     end else begin
@@ -166,6 +181,7 @@ module pfd_ic (
   pfd_ic_comb u_comb (
       .clk          (clk),
       .rst_n        (rst_n),
+      .flush        (flush_q),
       .slv_out_valid(slv_out_valid),
       .slv_out_pos  (slv_out_pos),
       .slv_out_x    (slv_out_x),
@@ -188,6 +204,7 @@ module pfd_ic (
   pfd_ic_bias u_bias (
       .clk         (clk),
       .rst_n       (rst_n),
+      .flush       (flush_q),
       .sch_tz_valid(sch_tz_valid),
       .sch_tz_addr (sch_tz_addr),
       .sch_tz_user (sch_tz_user),

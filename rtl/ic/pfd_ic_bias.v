@@ -1,6 +1,7 @@
 module pfd_ic_bias (
     clk,
     rst_n,
+    flush,
     sch_tz_valid,
     sch_tz_addr,
     sch_tz_user,
@@ -33,6 +34,7 @@ module pfd_ic_bias (
 
   input wire clk;
   input wire rst_n;
+  input wire flush;
   input wire sch_tz_valid;
   input wire [ADDR_W-1:0] sch_tz_addr;
   input wire [USER_W-1:0] sch_tz_user;
@@ -66,6 +68,11 @@ module pfd_ic_bias (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_s1 <= 1'b0;
+      valid_s2 <= 1'b0;
+      valid_s3 <= 1'b0;
+      valid_s4 <= 1'b0;
+    end else if (flush) begin
       valid_s1 <= 1'b0;
       valid_s2 <= 1'b0;
       valid_s3 <= 1'b0;

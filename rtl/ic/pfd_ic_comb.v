@@ -1,6 +1,7 @@
 module pfd_ic_comb (
     clk,
     rst_n,
+    flush,
     slv_out_valid,
     slv_out_pos,
     slv_out_x,
@@ -51,6 +52,7 @@ module pfd_ic_comb (
 
   input wire clk;
   input wire rst_n;
+  input wire flush;
   input wire slv_out_valid;
   input wire [POS_W-1:0] slv_out_pos;
   input wire [PFD_X_BUS_W-1:0] slv_out_x;
@@ -82,6 +84,9 @@ module pfd_ic_comb (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_c1 <= 1'b0;
+      hold_c1  <= 1'b0;
+    end else if (flush) begin
       valid_c1 <= 1'b0;
       hold_c1  <= 1'b0;
     end else begin
@@ -146,6 +151,17 @@ module pfd_ic_comb (
       phase_s4 <= 1'b0;
       phase_s5 <= 1'b0;
       phase_s6 <= 1'b0;
+    end else if (flush) begin
+      valid_s2 <= 1'b0;
+      valid_s3 <= 1'b0;
+      valid_s4 <= 1'b0;
+      valid_s5 <= 1'b0;
+      valid_s6 <= 1'b0;
+      phase_s2 <= 1'b0;
+      phase_s3 <= 1'b0;
+      phase_s4 <= 1'b0;
+      phase_s5 <= 1'b0;
+      phase_s6 <= 1'b0;
     end else begin
       valid_s2 <= slot_i;
       valid_s3 <= valid_s2;
@@ -189,6 +205,8 @@ module pfd_ic_comb (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      y_valid_q <= 1'b0;
+    end else if (flush) begin
       y_valid_q <= 1'b0;
     end else begin
       y_valid_q <= valid_s4 && phase_s4;
@@ -356,6 +374,8 @@ module pfd_ic_comb (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       peak_q <= {(PFD_NU * PFD_Y_W) {1'b0}};
+    end else if (flush) begin
+      peak_q <= {(PFD_NU * PFD_Y_W) {1'b0}};
     end else if (valid_s6) begin
       for (index = 0; index < GROUP; index = index + 1) begin
         if (!phase_s6) begin
@@ -413,6 +433,13 @@ module pfd_ic_comb (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      done_q       <= 1'b0;
+      peaks_done_q <= 1'b0;
+      gains_done_q <= 1'b0;
+      sh_valid_q   <= 1'b0;
+      sh_q         <= {PFD_SH_BUS_W{1'b0}};
+      q0_q         <= {PFD_Q0_BUS_W{1'b0}};
+    end else if (flush) begin
       done_q       <= 1'b0;
       peaks_done_q <= 1'b0;
       gains_done_q <= 1'b0;

@@ -1,6 +1,7 @@
 module pfd_ic_resid (
     clk,
     rst_n,
+    flush,
     sch_pass_valid,
     sch_pass_first,
     sch_pass_last,
@@ -52,6 +53,7 @@ module pfd_ic_resid (
 
   input wire clk;
   input wire rst_n;
+  input wire flush;
   input wire sch_pass_valid;
   input wire sch_pass_first;
   input wire sch_pass_last;
@@ -111,6 +113,9 @@ module pfd_ic_resid (
     if (!rst_n) begin
       valid_s1 <= 1'b0;
       hold_s1  <= 1'b0;
+    end else if (flush) begin
+      valid_s1 <= 1'b0;
+      hold_s1  <= 1'b0;
     end else begin
       valid_s1 <= sch_pass_valid;
       hold_s1  <= valid_s1;
@@ -146,6 +151,15 @@ module pfd_ic_resid (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_s2 <= 1'b0;
+      valid_s3 <= 1'b0;
+      valid_s4 <= 1'b0;
+      valid_s5 <= 1'b0;
+      phase_s2 <= 1'b0;
+      phase_s3 <= 1'b0;
+      phase_s4 <= 1'b0;
+      phase_s5 <= 1'b0;
+    end else if (flush) begin
       valid_s2 <= 1'b0;
       valid_s3 <= 1'b0;
       valid_s4 <= 1'b0;

@@ -79,6 +79,17 @@ module pfd_map (
   output wire [LANES*PFD_VAR_W-1:0] map_var;
   output wire [LANES*PFD_SV_W-1:0] map_sv_peak;
 
+  // flush copy
+  reg flush_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= sch_flush;
+    end
+  end
+
   // per-user context
   wire [PFD_NU*SCALE_W-1:0] ctx_scale;
   wire [PFD_NU*CODE_W-1:0] ctx_code;
@@ -89,6 +100,7 @@ module pfd_map (
   pfd_map_ctx u_ctx (
       .clk           (clk),
       .rst_n         (rst_n),
+      .flush         (flush_q),
       .sch_ctx_valid (sch_ctx_valid),
       .sch_ctx_user  (sch_ctx_user),
       .sch_ctx_mode  (sch_ctx_mode),
@@ -106,6 +118,7 @@ module pfd_map (
   pfd_map_llr u_llr (
       .clk          (clk),
       .rst_n        (rst_n),
+      .flush        (flush_q),
       .ctx_scale    (ctx_scale),
       .ctx_code     (ctx_code),
       .ctx_zero     (ctx_zero),
@@ -129,6 +142,7 @@ module pfd_map (
       pfd_map_soft u_soft (
           .clk           (clk),
           .rst_n         (rst_n),
+          .flush         (flush_q),
           .ctx_mode      (ctx_mode),
           .ctx_soft_scale(ctx_soft_scale),
           .ext_valid     (dec_ext_valid[lane]),

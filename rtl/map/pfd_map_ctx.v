@@ -1,6 +1,7 @@
 module pfd_map_ctx (
     clk,
     rst_n,
+    flush,
     sch_ctx_valid,
     sch_ctx_user,
     sch_ctx_mode,
@@ -67,6 +68,7 @@ module pfd_map_ctx (
 
   input wire clk;
   input wire rst_n;
+  input wire flush;
   input wire sch_ctx_valid;
   input wire [USER_W-1:0] sch_ctx_user;
   input wire sch_ctx_mode;
@@ -96,6 +98,10 @@ module pfd_map_ctx (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_s1 <= 1'b0;
+      valid_s2 <= 1'b0;
+      valid_s3 <= 1'b0;
+    end else if (flush) begin
       valid_s1 <= 1'b0;
       valid_s2 <= 1'b0;
       valid_s3 <= 1'b0;
@@ -168,6 +174,7 @@ module pfd_map_ctx (
   pfd_slv_recip u_recip (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (flush),
       .in_valid (valid_s3),
       .in_d     (den_s3),
       .out_valid(recip_valid),
@@ -178,6 +185,7 @@ module pfd_map_ctx (
   pfd_slv_recip u_gain_recip (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (flush),
       .in_valid (valid_s3),
       .in_d     (qn_s3),
       .out_valid(unused_gain_recip_valid),
@@ -190,6 +198,10 @@ module pfd_map_ctx (
   wire [TAG_W-1:0] tag_out;
   wire [$clog2(TAG_DEPTH):0] unused_tag_count;
 
+  // the shared FIFO has no clear, so a flush pops it empty instead: it holds at most four tags,
+  // fewer than the cycles of a flush
+  wire tag_pop = recip_valid || flush;
+
   // the reciprocal holds at most three loads
   pfd_fifo #(
       .DEPTH(TAG_DEPTH),
@@ -201,7 +213,7 @@ module pfd_map_ctx (
       .in_ready (tag_ready),
       .in_data  (tag_s3),
       .out_valid(tag_valid),
-      .out_ready(recip_valid),
+      .out_ready(tag_pop),
       .out_data (tag_out),
       .count    (unused_tag_count)
   );
@@ -244,6 +256,11 @@ module pfd_map_ctx (
       code_q  <= {(PFD_NU * CODE_W) {1'b0}};
       zero_q  <= {PFD_NU{1'b1}};
       mode_q  <= {PFD_NU{1'b0}};
+    end else if (flush) begin
+      scale_q <= {(PFD_NU * SCALE_W) {1'b0}};
+      code_q  <= {(PFD_NU * CODE_W) {1'b0}};
+      zero_q  <= {PFD_NU{1'b1}};
+      mode_q  <= {PFD_NU{1'b0}};
     end else if (recip_valid) begin
       for (user = 0; user < PFD_NU; user = user + 1) begin
         if (user_new == user[USER_W-1:0]) begin
@@ -269,6 +286,9 @@ module pfd_map_ctx (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      bs_valid_b1 <= 1'b0;
+      bs_valid_b2 <= 1'b0;
+    end else if (flush) begin
       bs_valid_b1 <= 1'b0;
       bs_valid_b2 <= 1'b0;
     end else begin
@@ -310,6 +330,8 @@ module pfd_map_ctx (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      bs_q <= {(PFD_NU * PFD_BS_W) {1'b0}};
+    end else if (flush) begin
       bs_q <= {(PFD_NU * PFD_BS_W) {1'b0}};
     end else if (bs_valid_b2) begin
       for (user = 0; user < PFD_NU; user = user + 1) begin

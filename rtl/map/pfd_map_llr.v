@@ -1,6 +1,7 @@
 module pfd_map_llr (
     clk,
     rst_n,
+    flush,
     ctx_scale,
     ctx_code,
     ctx_zero,
@@ -33,6 +34,7 @@ module pfd_map_llr (
 
   input wire clk;
   input wire rst_n;
+  input wire flush;
   input wire [PFD_NU*SCALE_W-1:0] ctx_scale;
   input wire [PFD_NU*CODE_W-1:0] ctx_code;
   input wire [PFD_NU-1:0] ctx_zero;
@@ -64,6 +66,10 @@ module pfd_map_llr (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_s1 <= 1'b0;
+      valid_s2 <= 1'b0;
+      valid_s3 <= 1'b0;
+    end else if (flush) begin
       valid_s1 <= 1'b0;
       valid_s2 <= 1'b0;
       valid_s3 <= 1'b0;

@@ -1,6 +1,7 @@
 module pfd_map_qam (
     clk,
     rst_n,
+    flush,
     in_valid,
     in_app,
     in_scale,
@@ -64,6 +65,7 @@ module pfd_map_qam (
 
   input wire clk;
   input wire rst_n;
+  input wire flush;
   input wire in_valid;
   input wire [CODES*APP_W-1:0] in_app;
   input wire [PFD_BS_W-1:0] in_scale;
@@ -77,6 +79,7 @@ module pfd_map_qam (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_q <= {STAGES{1'b0}};
+    else if (flush) valid_q <= {STAGES{1'b0}};
     else valid_q <= {valid_q[STAGES-2:0], in_valid};
   end
 
@@ -194,6 +197,7 @@ module pfd_map_qam (
   pfd_slv_recip u_recip (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (flush),
       .in_valid (valid_q[2]),
       .in_d     (sum_s4),
       .out_valid(unused_recip_valid),

@@ -1,6 +1,7 @@
 module pfd_map_soft (
     clk,
     rst_n,
+    flush,
     ctx_mode,
     ctx_soft_scale,
     ext_valid,
@@ -41,6 +42,7 @@ module pfd_map_soft (
 
   input wire clk;
   input wire rst_n;
+  input wire flush;
   input wire [PFD_NU-1:0] ctx_mode;
   input wire [PFD_NU*PFD_BS_W-1:0] ctx_soft_scale;
   input wire ext_valid;
@@ -65,6 +67,8 @@ module pfd_map_soft (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_s1 <= 1'b0;
+    end else if (flush) begin
       valid_s1 <= 1'b0;
     end else begin
       valid_s1 <= ext_valid;
@@ -91,6 +95,7 @@ module pfd_map_soft (
   pfd_map_qam u_qam (
       .clk          (clk),
       .rst_n        (rst_n),
+      .flush        (flush),
       .in_valid     (valid_s1 && mode_s1),
       .in_app       (app_s1),
       .in_scale     (scale_s1),
@@ -110,6 +115,8 @@ module pfd_map_soft (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_line <= {DELAY{1'b0}};
+    end else if (flush) begin
       valid_line <= {DELAY{1'b0}};
     end else begin
       valid_line <= {valid_line[DELAY-2:0], valid_s1};
@@ -174,6 +181,8 @@ module pfd_map_soft (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_out <= 1'b0;
+    end else if (flush) begin
+      valid_out <= 1'b0;
     end else begin
       valid_out <= valid_late;
     end
@@ -218,6 +227,12 @@ module pfd_map_soft (
       acc_q   <= {ACC_W{1'b0}};
       peak_q  <= {QAM_MAG_W{1'b0}};
       user_q  <= {USER_W{1'b0}};
+    end else if (flush) begin
+      fresh_q <= 1'b1;
+      final_q <= 1'b0;
+      acc_q   <= {ACC_W{1'b0}};
+      peak_q  <= {QAM_MAG_W{1'b0}};
+      user_q  <= {USER_W{1'b0}};
     end else begin
       final_q <= valid_out && last_out;
       if (valid_out) begin
@@ -241,6 +256,11 @@ module pfd_map_soft (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      var_valid_q <= 1'b0;
+      var_user_q  <= {USER_W{1'b0}};
+      var_q       <= {PFD_VAR_W{1'b0}};
+      peak_out_q  <= {PFD_SV_W{1'b0}};
+    end else if (flush) begin
       var_valid_q <= 1'b0;
       var_user_q  <= {USER_W{1'b0}};
       var_q       <= {PFD_VAR_W{1'b0}};

@@ -81,11 +81,26 @@ module pfd_slv (
   // register values below the minimum act as the minimum
   wire [FLOOR_W-1:0] floor = (ctl_pivot_floor < FLOOR_MIN) ? FLOOR_MIN : ctl_pivot_floor;
 
+  // flush copies, one for each lane and one for the gains and outputs
+  reg flush_q;
+  reg [LANES-1:0] lane_flush_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+      lane_flush_q <= {LANES{1'b0}};
+    end else begin
+      flush_q <= sch_flush;
+      lane_flush_q <= {LANES{sch_flush}};
+    end
+  end
+
   // beats alternate between the lanes across passes
   reg lane_next;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) lane_next <= 1'b0;
+    else if (flush_q) lane_next <= 1'b0;
     else if (sch_pass_valid) lane_next <= ~lane_next;
   end
 
@@ -107,6 +122,7 @@ module pfd_slv (
       pfd_slv_lane u_lane (
           .clk       (clk),
           .rst_n     (rst_n),
+          .flush     (lane_flush_q[lane]),
           .in_valid  (sch_pass_valid && (lane_next == lane)),
           .in_pos    (sch_pass_pos),
           .in_first  (sch_pass_first),
@@ -134,6 +150,9 @@ module pfd_slv (
   // outputs, from one lane at a time
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      slv_out_valid <= 1'b0;
+      slv_q0_valid  <= 1'b0;
+    end else if (flush_q) begin
       slv_out_valid <= 1'b0;
       slv_q0_valid  <= 1'b0;
     end else begin
@@ -180,6 +199,9 @@ module pfd_slv (
 
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
+            acc <= {ACC_W{1'b0}};
+            slv_q0[GAIN_W*(2*pair+half)+:GAIN_W] <= {GAIN_W{1'b0}};
+          end else if (flush_q) begin
             acc <= {ACC_W{1'b0}};
             slv_q0[GAIN_W*(2*pair+half)+:GAIN_W] <= {GAIN_W{1'b0}};
           end else if (from0 || from1) begin

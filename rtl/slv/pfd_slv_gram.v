@@ -1,6 +1,7 @@
 module pfd_slv_gram (
     clk,
     rst_n,
+    flush,
     start,
     h,
     variance,
@@ -31,6 +32,7 @@ module pfd_slv_gram (
 
   input wire clk;
   input wire rst_n;
+  input wire flush;
   input wire start;
   input wire [PFD_H_BUS_W-1:0] h;
   input wire [PFD_VAR_BUS_W-1:0] variance;
@@ -130,6 +132,10 @@ module pfd_slv_gram (
       run_d1 <= 1'b0;
       run_d2 <= 1'b0;
       run_d3 <= 1'b0;
+    end else if (flush) begin
+      run_d1 <= 1'b0;
+      run_d2 <= 1'b0;
+      run_d3 <= 1'b0;
     end else begin
       run_d1 <= start;
       run_d2 <= run_d1;
@@ -144,6 +150,7 @@ module pfd_slv_gram (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) phase_s0 <= 2'd0;
+    else if (flush) phase_s0 <= 2'd0;
     else if (start || phase_s0 != 2'd0) phase_s0 <= phase_s0 + 2'd1;
   end
 
@@ -156,6 +163,13 @@ module pfd_slv_gram (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_q  <= 5'd0;
+      phase_s1 <= 2'd0;
+      phase_s2 <= 2'd0;
+      phase_s3 <= 2'd0;
+      phase_s4 <= 2'd0;
+      phase_s5 <= 2'd0;
+    end else if (flush) begin
       valid_q  <= 5'd0;
       phase_s1 <= 2'd0;
       phase_s2 <= 2'd0;

@@ -1,6 +1,7 @@
 module pfd_slv_lane (
     clk,
     rst_n,
+    flush,
     in_valid,
     in_pos,
     in_first,
@@ -49,6 +50,7 @@ module pfd_slv_lane (
 
   input wire clk;
   input wire rst_n;
+  input wire flush;
   input wire in_valid;
   input wire [POS_W-1:0] in_pos;
   input wire in_first;
@@ -76,6 +78,7 @@ module pfd_slv_lane (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) arrived <= 1'b0;
+    else if (flush) arrived <= 1'b0;
     else arrived <= in_valid;
   end
 
@@ -89,6 +92,7 @@ module pfd_slv_lane (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) st <= {LAST{1'b0}};
+    else if (flush) st <= {LAST{1'b0}};
     else st <= at[LAST-1:0];
   end
 
@@ -136,6 +140,7 @@ module pfd_slv_lane (
   pfd_slv_gram u_gram (
       .clk     (clk),
       .rst_n   (rst_n),
+      .flush   (flush),
       .start   (pt[0]),
       .h       (h_k0),
       .variance(var_k0),
@@ -156,6 +161,7 @@ module pfd_slv_lane (
   pfd_slv_ldl u_ldl (
       .clk     (clk),
       .rst_n   (rst_n),
+      .flush   (flush),
       .start   (pt[0]),
       .floor   (floor_k0),
       .ants    (ants_k0),
@@ -236,6 +242,7 @@ module pfd_slv_lane (
   pfd_slv_solve u_solve (
       .clk       (clk),
       .rst_n     (rst_n),
+      .flush     (flush),
       .start     (pt[SOLVE_START]),
       .h         (h_k9),
       .l_in      (l_k9),

@@ -1,6 +1,7 @@
 module pfd_slv_ldl (
     clk,
     rst_n,
+    flush,
     start,
     floor,
     ants,
@@ -27,6 +28,7 @@ module pfd_slv_ldl (
 
   input wire clk;
   input wire rst_n;
+  input wire flush;
   input wire start;
   input wire [FLOOR_W-1:0] floor;
   input wire [PFD_NA-1:0] ants;
@@ -45,6 +47,7 @@ module pfd_slv_ldl (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) st <= {LAST{1'b0}};
+    else if (flush) st <= {LAST{1'b0}};
     else st <= at[LAST-1:0];
   end
 
@@ -238,6 +241,7 @@ module pfd_slv_ldl (
   pfd_slv_ldl_pivots u_pivots (
       .clk          (clk),
       .rst_n        (rst_n),
+      .flush        (flush),
       .at           (at),
       .a00          (a00),
       .floor_k1     (floor_k1),
@@ -256,6 +260,7 @@ module pfd_slv_ldl (
   pfd_slv_ldl_columns u_columns (
       .clk          (clk),
       .rst_n        (rst_n),
+      .flush        (flush),
       .at           (at),
       .a11_k3       (a11_k3),
       .a22_k5       (a22_k5),

@@ -1,6 +1,7 @@
 module pfd_slv_ldl_columns (
     clk,
     rst_n,
+    flush,
     at,
     a11_k3,
     a22_k5,
@@ -43,6 +44,7 @@ module pfd_slv_ldl_columns (
 
   input wire clk;
   input wire rst_n;
+  input wire flush;
   // this part of the schedule reads only some of the offsets
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [LAST:0] at;
@@ -123,6 +125,7 @@ module pfd_slv_ldl_columns (
   ) u_lunit0 (
       .clk     (clk),
       .rst_n   (rst_n),
+      .flush   (flush),
       .in_valid(at[10] | at[11] | at[12]),
       .in_entry({at[12], at[11]}),
       .c       (as_c(col0_operand)),
@@ -139,6 +142,7 @@ module pfd_slv_ldl_columns (
   ) u_pivot1 (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (flush),
       .in_valid (at[12]),
       .c        (as_c(a10_k3)),
       .l        (l10_hold),
@@ -251,6 +255,7 @@ module pfd_slv_ldl_columns (
   ) u_lunit1 (
       .clk     (clk),
       .rst_n   (rst_n),
+      .flush   (flush),
       .in_valid(at[18] | at[19]),
       .in_entry({1'b0, at[19]}),
       .c       (at[18] ? c_col1_k4[0+:2*C_W] : c_col1_k4[2*C_W+:2*C_W]),
@@ -305,6 +310,7 @@ module pfd_slv_ldl_columns (
   ) u_pivot2 (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (flush),
       .in_valid (at[20]),
       .c        ({c21_k5, as_c(a20_k5)}),
       .l        ({l21_hold, l20_k5}),
@@ -410,6 +416,7 @@ module pfd_slv_ldl_columns (
   ) u_lunit2 (
       .clk     (clk),
       .rst_n   (rst_n),
+      .flush   (flush),
       .in_valid(at[26]),
       .in_entry(2'd0),
       .c       (c32_k6),
@@ -450,6 +457,7 @@ module pfd_slv_ldl_columns (
   ) u_pivot3 (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (flush),
       .in_valid (at[28]),
       .c        ({c32_k7, c31_k7, as_c(a30_k7)}),
       .l        ({l32_hold, l31_k7, l30_k7}),

@@ -1,6 +1,7 @@
 module pfd_slv_ldl_pivots (
     clk,
     rst_n,
+    flush,
     at,
     a00,
     floor_k1,
@@ -27,6 +28,7 @@ module pfd_slv_ldl_pivots (
 
   input wire clk;
   input wire rst_n;
+  input wire flush;
   // this part of the schedule reads only some of the offsets
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [LAST:0] at;
@@ -77,6 +79,7 @@ module pfd_slv_ldl_pivots (
   pfd_slv_recip u_recip0 (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (flush),
       .in_valid (at[7]),
       .in_d     (d0),
       .out_valid(),
@@ -87,6 +90,7 @@ module pfd_slv_ldl_pivots (
   pfd_slv_recip u_recip1 (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (flush),
       .in_valid (pivot_valid[1]),
       .in_d     (d1),
       .out_valid(),
@@ -97,6 +101,7 @@ module pfd_slv_ldl_pivots (
   pfd_slv_recip u_recip2 (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (flush),
       .in_valid (pivot_valid[2]),
       .in_d     (d2),
       .out_valid(),
@@ -107,6 +112,7 @@ module pfd_slv_ldl_pivots (
   pfd_slv_recip u_recip3 (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (flush),
       .in_valid (pivot_valid[3]),
       .in_d     (d3),
       .out_valid(),

@@ -3,6 +3,7 @@ module pfd_slv_lunit #(
 ) (
     clk,
     rst_n,
+    flush,
     in_valid,
     in_entry,
     c,
@@ -23,6 +24,7 @@ module pfd_slv_lunit #(
 
   input wire clk;
   input wire rst_n;
+  input wire flush;
   input wire in_valid;
   input wire [1:0] in_entry;
   input wire [2*C_W-1:0] c;
@@ -34,6 +36,7 @@ module pfd_slv_lunit #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_s1 <= 1'b0;
+    else if (flush) valid_s1 <= 1'b0;
     else valid_s1 <= in_valid;
   end
 

@@ -3,6 +3,7 @@ module pfd_slv_pivot #(
 ) (
     clk,
     rst_n,
+    flush,
     in_valid,
     c,
     l,
@@ -27,6 +28,7 @@ module pfd_slv_pivot #(
 
   input wire clk;
   input wire rst_n;
+  input wire flush;
   input wire in_valid;
   input wire [TERMS*2*C_W-1:0] c;
   input wire [TERMS*2*L_W-1:0] l;
@@ -41,6 +43,10 @@ module pfd_slv_pivot #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_s1  <= 1'b0;
+      valid_s2  <= 1'b0;
+      out_valid <= 1'b0;
+    end else if (flush) begin
       valid_s1  <= 1'b0;
       valid_s2  <= 1'b0;
       out_valid <= 1'b0;

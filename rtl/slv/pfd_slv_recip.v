@@ -1,6 +1,7 @@
 module pfd_slv_recip (
     clk,
     rst_n,
+    flush,
     in_valid,
     in_d,
     out_valid,
@@ -23,6 +24,7 @@ module pfd_slv_recip (
 
   input wire clk;
   input wire rst_n;
+  input wire flush;
   input wire in_valid;
   input wire [D_W-1:0] in_d;
   output wire out_valid;
@@ -61,6 +63,7 @@ module pfd_slv_recip (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_q <= {LATENCY{1'b0}};
+    else if (flush) valid_q <= {LATENCY{1'b0}};
     else valid_q <= {valid_q[LATENCY-2:0], in_valid};
   end
 

@@ -1,6 +1,7 @@
 module pfd_slv_solve (
     clk,
     rst_n,
+    flush,
     start,
     h,
     l_in,
@@ -36,6 +37,7 @@ module pfd_slv_solve (
 
   input wire clk;
   input wire rst_n;
+  input wire flush;
   input wire start;
   input wire [PFD_H_BUS_W-1:0] h;
   input wire [L_BUS_W-1:0] l_in;
@@ -62,6 +64,11 @@ module pfd_slv_solve (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      st <= 15'd0;
+      valid_q <= {LAST{1'b0}};
+      pair_q <= {(2 * LAST) {1'b0}};
+      pair_s0 <= 2'd0;
+    end else if (flush) begin
       st <= 15'd0;
       valid_q <= {LAST{1'b0}};
       pair_q <= {(2 * LAST) {1'b0}};

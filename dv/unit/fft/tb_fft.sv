@@ -56,6 +56,7 @@ module tb_fft;
   logic [31:0] tdata                 [Ports];
   logic [24:0] tuser                 [Ports];
   logic        tlast                 [Ports];
+  logic        sch_flush = 1'b0;
   logic        ctl_enable;
   logic        sch_bind_valid;
   logic        sch_bind_slot;
@@ -97,6 +98,7 @@ module tb_fft;
   pfd_fft u_dut (
       .clk                  (clk),
       .rst_n                (rst_n),
+      .sch_flush            (sch_flush),
       .s_axis_ant0_tvalid   (tvalid[0]),
       .s_axis_ant0_tready   (tready[0]),
       .s_axis_ant0_tdata    (tdata[0]),

@@ -76,6 +76,7 @@ module tb_map;
   pfd_map u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
+      .sch_flush    (1'b0),
       .sch_ctx_valid(sch_ctx_valid),
       .sch_ctx_user (sch_ctx_user),
       .sch_ctx_mode (sch_ctx_mode),

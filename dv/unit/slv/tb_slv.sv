@@ -20,6 +20,7 @@ module tb_slv;
   initial #1 rst_n = 1'b0;
 
   // device under test
+  logic                     sch_flush = 1'b0;
   logic                     sch_pass_valid = 1'b0;
   logic [    PFD_LOG2N-1:0] sch_pass_pos = '0;
   logic                     sch_pass_first = 1'b0;
@@ -41,6 +42,7 @@ module tb_slv;
   pfd_slv u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
+      .sch_flush      (sch_flush),
       .sch_pass_valid (sch_pass_valid),
       .sch_pass_pos   (sch_pass_pos),
       .sch_pass_first (sch_pass_first),
@@ -200,6 +202,7 @@ module tb_slv;
   pfd_slv_recip u_recip (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (1'b0),
       .in_valid (recip_valid),
       .in_d     (recip_d),
       .out_valid(recip_out_valid),
