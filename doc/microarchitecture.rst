@@ -204,6 +204,7 @@ inverse engine. The antenna ports are top-level ports.
 ======================== ===== ============ =================================================
 signal                   dir   width        meaning
 ======================== ===== ============ =================================================
+sch_flush                in    1            flush of both engines (see Flush)
 ctl_enable               in    1            framers accept blocks only while set
 sch_job_waiting          in    1            a pushed job has not been taken, so a framer
                                             with no job holds a start beat
@@ -355,6 +356,13 @@ delay queue bits in flops              10,640                15,776
 
 The sample slots hold 2 x 4 x 1,024 samples of 32 bits in sixteen 256 x 64-bit RAMs.
 
+A flush clears the feed, the soft-source queue, and the valid flags, beat counters, twiddle
+indices, commutator counters and delay queue pointers of both engines, so the transforms in flight
+are lost. The framers, the binder and the sample slots are not flushed, and a block that arrives
+during the flush is captured and reported as usual. Each engine has its own registered copy of
+``sch_flush``. ``fft_fwd_idle`` is low while the copy is high, and a start or an inverse input beat
+is taken again from the second cycle after ``sch_flush`` falls.
+
 pfd_slv
 ~~~~~~~
 
@@ -364,6 +372,7 @@ cycles. The output follows its input by exactly ``PFD_SLV_LATENCY`` cycles.
 ======================== ===== ================================================================ =================================================
 signal                   dir   width                                                            meaning
 ======================== ===== ================================================================ =================================================
+sch_flush                in    1                                                                flush (see Flush)
 sch_pass_valid           in    1                                                                subcarrier beat, at most one every 2 cycles
 sch_pass_pos             in    10                                                               position ``p``
 sch_pass_first           in    1                                                                first position of a pass (clears the gains)
@@ -442,6 +451,11 @@ saturates at ``PFD_GAIN_ACC_W`` bits, which changes no ``q0``, because every sum
 ``sch_pass_last``, and ``slv_q0`` holds its value until the last position of the next pass has been
 accumulated.
 
+A flush clears the offset strobes and valid flags of both lanes and of the reciprocals, the gain
+accumulators and ``slv_q0``, and sets the lane selection back to lane 0. Each lane and the output
+stage have their own registered copy of ``sch_flush``. A beat is taken again from the second cycle
+after ``sch_flush`` falls, and its output follows after ``PFD_SLV_LATENCY`` cycles as usual.
+
 The reciprocal ``pfd_slv_recip`` is a module of its own, which ``pfd_map`` also instantiates. Its
 result follows ``in_valid`` by ``LATENCY`` (3) cycles, and ``out_y`` and ``out_e`` hold until the
 next result. ``in_d`` must lie in 1 to ``2^18 - 1`` and should come from a register, because the
@@ -450,6 +464,7 @@ first stage holds the normalizing shift and the seed table.
 ======================== ===== ============ =================================================
 signal                   dir   width        meaning
 ======================== ===== ============ =================================================
+flush                    in    1            clear the results in flight
 in_valid                 in    1            a divisor
 in_d                     in    18           ``d``
 out_valid                out   1            ``LATENCY`` cycles after ``in_valid``
@@ -471,6 +486,7 @@ time pass. Of the pass beat the frequency side takes ``sch_pass_valid``, ``sch_p
 ======================== ===== ============== ===============================================
 signal                   dir   width          meaning
 ======================== ===== ============== ===============================================
+sch_flush                in    1              flush (see Flush)
 sch_pass_r               in    PFD_R_BUS_W    ``R[a]`` at bits ``32a``
 sch_pass_vbar            in    PFD_VBAR_BUS_W ``Vbar[u]`` at bits ``32u``
 sch_pass_fb              in    8              users with soft symbols, stable during the pass
@@ -523,12 +539,17 @@ last ``ic_y_valid`` of a pass to ``ic_sh_valid``, at the earliest 3
 ``sch_tz_valid`` to ``ic_tz_valid``                                 4
 =================================================================== ==========================
 
+A flush clears the valid pipelines of both passes, the pointers of the residual buffer, the
+peaks, the held gains and ``ic_sh``, as reset does. Residual words already written stay in the
+buffer and are overwritten by the next pass.
+
 pfd_map
 ~~~~~~~
 
 ======================== ===== ============ =================================================
 signal                   dir   width        meaning
 ======================== ===== ============ =================================================
+sch_flush                in    1            flush (see Flush)
 sch_ctx_valid            in    1            pulse, load a user's context
 sch_ctx_user             in    3            user
 sch_ctx_mode             in    1            its mode
@@ -627,6 +648,12 @@ pfd_map_exp_table    ``E[i]`` (generated)
 ==================== ===========================================================================
 
 The two tables are written by ``rtl/map/pfd_map_soft_table.py`` and ``rtl/map/pfd_map_exp_table.py``.
+
+A flush clears the valid pipelines, the reciprocals, the variance sums and peaks of both lanes and
+every user's context, which is then at zero gain in QPSK mode as after reset. The tag FIFO of the
+context loads is the shared ``pfd_fifo``, which has no clear, so it is popped in every flush cycle
+instead. It holds at most four tags, fewer than ``PFD_FLUSH_CYCLES``, so it is empty when the flush
+ends.
 
 pfd_ilv
 ~~~~~~~

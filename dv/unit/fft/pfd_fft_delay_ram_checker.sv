@@ -4,6 +4,7 @@ module pfd_fft_delay_ram_checker #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic flush,
     input logic push,
     input logic pop,
     input logic head_valid,
@@ -12,15 +13,15 @@ module pfd_fft_delay_ram_checker #(
 
   // a popped entry has been fetched into the read register
   pop_has_head :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || flush) pop |-> head_valid)
   else $error("%m: pop before the head was fetched");
 
   stored_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(stored) + int'(head_valid) <= DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n || flush) int'(stored) + int'(head_valid) <= DEPTH)
   else $error("%m: more than %0d entries", DEPTH);
 
   no_push_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
       push |-> int'(stored) + int'(head_valid) < DEPTH || pop)
   else $error("%m: push into a full delay line");
 
@@ -32,6 +33,7 @@ bind pfd_fft_delay_ram pfd_fft_delay_ram_checker #(
 ) u_delay_ram_checker (
     .clk       (clk),
     .rst_n     (rst_n),
+    .flush     (flush),
     .push      (push),
     .pop       (pop),
     .head_valid(head_valid),

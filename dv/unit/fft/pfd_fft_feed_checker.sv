@@ -1,6 +1,7 @@
 module pfd_fft_feed_checker (
     input logic clk,
     input logic rst_n,
+    input logic flush,
     input logic start,
     input logic idle,
     input logic gather_valid,
@@ -19,7 +20,7 @@ module pfd_fft_feed_checker (
 
   // gather beats start the cycle after the start pulse
   gather_in_transform :
-  assert property (@(posedge clk) disable iff (!rst_n) gather_valid |-> gather_active)
+  assert property (@(posedge clk) disable iff (!rst_n || flush) gather_valid |-> gather_active)
   else $error("%m: gather beat outside a soft-symbol transform");
 
   one_source :
@@ -27,7 +28,7 @@ module pfd_fft_feed_checker (
   else $error("%m: both sources active");
 
   slot_beats_back_to_back :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_active |=> engine_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || flush) slot_active |=> engine_valid)
   else $error("%m: gap in a sample slot transform");
 
 endmodule
@@ -35,6 +36,7 @@ endmodule
 bind pfd_fft_feed pfd_fft_feed_checker u_feed_checker (
     .clk          (clk),
     .rst_n        (rst_n),
+    .flush        (flush),
     .start        (start),
     .idle         (idle),
     .gather_valid (gather_valid),

@@ -1,5 +1,7 @@
 module tb_fft;
 
+  `include "pfd_defs.vh"
+
   localparam int ClockPeriod = 10;
   localparam int Beats = 512;
   localparam int MaxCases = 16;
@@ -30,6 +32,8 @@ module tb_fft;
   int checks = 0;
   int errors = 0;
   bit abort = 1'b0;
+  // the engine sources stop while the engines are flushed, reception goes on
+  bit halt = 1'b0;
   bit verbose = 1'b0;
 
   always #(ClockPeriod / 2) clk = ~clk;
@@ -658,12 +662,12 @@ module tb_fft;
       sch_fwd_start    <= 1'b0;
       ilv_gather_valid <= 1'b0;
       chained = 1'b0;
-      if (start_queue.size() == 0 || abort || !rst_n) continue;
+      if (start_queue.size() == 0 || abort || halt || !rst_n) continue;
       tick();
-      while (start_queue.size() > 0 && !abort && rst_n) begin
+      while (start_queue.size() > 0 && !abort && !halt && rst_n) begin
         if (!chained) begin
-          while (!fft_fwd_idle && !abort) tick();
-          if (abort) break;
+          while (!fft_fwd_idle && !abort && !halt) tick();
+          if (abort || halt) break;
         end
         request = start_queue.pop_front();
         sch_fwd_start <= 1'b1;
@@ -682,12 +686,12 @@ module tb_fft;
         if (request.source == 0) begin
           ilv_gather_valid <= 1'b0;
           ilv_gather_data  <= 64'hx;
-          for (int wait_cycle = 1; wait_cycle < Beats && !abort; wait_cycle++) tick();
+          for (int wait_cycle = 1; wait_cycle < Beats && !abort && !halt; wait_cycle++) tick();
         end else begin
-          for (int beat = 0; beat < Beats && !abort; beat++) begin
+          for (int beat = 0; beat < Beats && !abort && !halt; beat++) begin
             while ($urandom_range(
                 99
-            ) < gather_gap && !abort) begin
+            ) < gather_gap && !abort && !halt) begin
               ilv_gather_valid <= 1'b0;
               ilv_gather_data  <= 64'hx;
               tick();
@@ -697,7 +701,7 @@ module tb_fft;
             if (beat < Beats - 1) tick();
           end
         end
-        if (abort) break;
+        if (abort || halt) break;
         if (request.release_slot >= 0) release_queue.push_back(request.release_slot);
         // the next start shares the cycle of the last beat
         chained = (start_queue.size() > 0);
@@ -738,18 +742,18 @@ module tb_fft;
     sch_inv_last  = 1'b0;
     forever begin
       tick();
-      if (abort || !rst_n) begin
+      if (abort || halt || !rst_n) begin
         sch_inv_valid <= 1'b0;
         continue;
       end
-      while (inv_requests.size() > 0 && !abort) begin
+      while (inv_requests.size() > 0 && !abort && !halt) begin
         case_index = inv_requests.pop_front();
         inv_expect.push_back(case_index);
         sh_pending.push_back(inv_sh[case_index]);
-        for (int beat = 0; beat < Beats && !abort; beat++) begin
+        for (int beat = 0; beat < Beats && !abort && !halt; beat++) begin
           while ($urandom_range(
               99
-          ) < inv_gap) begin
+          ) < inv_gap && !halt) begin
             sch_inv_valid <= 1'b0;
             sch_inv_data  <= 96'hx;
             sch_inv_last  <= 1'b0;
@@ -772,7 +776,7 @@ module tb_fft;
   longint sh_cycle[$];
 
   always @(posedge clk) begin
-    if (!rst_n || abort) begin
+    if (!rst_n || abort || halt) begin
       sch_inv_sh <= 5'($urandom());
       sh_cycle.delete();
     end else begin
@@ -863,7 +867,7 @@ module tb_fft;
   int     gather_beats = 0;
 
   always @(posedge clk) begin
-    if (!rst_n || abort) begin
+    if (!rst_n || abort || halt) begin
       fwd_first.delete();
       inv_first.delete();
       gather_beats = 0;
@@ -945,6 +949,42 @@ module tb_fft;
     abort = 1'b0;
   endtask
 
+  // sch_flush for PFD_FLUSH_CYCLES cycles; the beats that left before the registered copy took
+  // hold are still compared, the transforms in flight are dropped
+  int flushes = 0;
+
+  task automatic flush_engines();
+    halt = 1'b1;
+    sch_flush <= 1'b1;
+    repeat (3) tick();
+    check(fwd_expect.size() > 0 && inv_expect.size() > 0, $sformatf(
+          "flush with %0d forward and %0d inverse transforms in flight",
+          fwd_expect.size(),
+          inv_expect.size()
+          ));
+    start_queue.delete();
+    fwd_expect.delete();
+    fwd_expect_soft.delete();
+    inv_expect.delete();
+    inv_requests.delete();
+    sh_pending.delete();
+    fwd_beat = 0;
+    inv_beat = 0;
+    repeat (PFD_FLUSH_CYCLES - 3) tick();
+    sch_flush <= 1'b0;
+    // new work is sampled from the second cycle after sch_flush falls
+    tick();
+    halt = 1'b0;
+    flushes++;
+  endtask
+
+  task automatic queue_gathers();
+    for (int c = 0; c < fwd_count; c++) begin
+      start_queue.push_back('{source: 1, slot: 0, antenna: 0, shift: fwd_shift[c],
+                            case_index: c, release_slot: -1});
+    end
+  endtask
+
   task automatic queue_inverse(input int passes);
     for (int pass = 0; pass < passes; pass++) begin
       for (int c = 0; c < inv_count; c++) inv_requests.push_back(c);
@@ -953,6 +993,7 @@ module tb_fft;
 
   initial begin
     int fwd_before;
+    int inv_before;
     verbose = $test$plusargs("verbose");
     load_vectors();
     ctl_enable       = 1'b1;
@@ -1003,6 +1044,30 @@ module tb_fft;
           ));
     check(fwd_done > fwd_before, "no transform between the stopped jobs");
 
+    // a flush of both engines in mid-transform while a job is received, then clean transforms;
+    // the job's block arrives over more cycles than the flush comes after its start
+    fwd_before = fwd_done;
+    inv_before = inv_done;
+    gather_gap = 0;
+    inv_gap = 0;
+    queue_gathers();
+    queue_inverse(1);
+    fork
+      run_jobs(1, 16'h0300);
+    join_none
+    repeat ($urandom_range(200, 700)) tick();
+    check(jobs_reported == jobs_bound - 1, "reception of the job does not span the flush");
+    flush_engines();
+    gather_gap = 10;
+    inv_gap = 10;
+    queue_gathers();
+    queue_inverse(1);
+    wait_idle(60000);
+    check(fwd_done - fwd_before > fwd_count, $sformatf(
+          "%0d forward transforms after the flush", fwd_done - fwd_before));
+    check(inv_done - inv_before >= inv_count, $sformatf(
+          "%0d inverse transforms after the flush", inv_done - inv_before));
+
     // reset in mid-traffic, then clean jobs from the first cycle after it
     inv_gap = 10;
     queue_inverse(1);
@@ -1019,8 +1084,8 @@ module tb_fft;
     check(fwd_done > fwd_before, "no transform after the reset");
     check(inv_done == inv_count, "inverse transforms after the reset");
 
-    $display("%0d checks, %0d errors, %0d forward and %0d inverse transforms, %0d stops", checks,
-             errors, fwd_done, inv_done, jobs_stopped);
+    $display("%0d checks, %0d errors, %0d forward and %0d inverse transforms, %0d stops, %0d flushes",
+             checks, errors, fwd_done, inv_done, jobs_stopped, flushes);
     $display("first beat of a job %0d times 3 cycles and %0d times 4 cycles after its start beat",
              beat_lag_count[3], beat_lag_count[4]);
     check(beat_lag_count[3] > 0, "no job with a first beat 3 cycles after its start beat");

@@ -1,6 +1,7 @@
 module pfd_map_checker (
     input logic        clk,
     input logic        rst_n,
+    input logic        flush,
     input logic        sch_ctx_valid,
     input logic        ic_tz_valid,
     input logic        ic_tz_last,
@@ -42,7 +43,8 @@ module pfd_map_checker (
 
   // detector side
   llr_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) ic_tz_valid |-> ##LlrLatency map_llr_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      ic_tz_valid |-> ##LlrLatency map_llr_valid)
   else $error("%m: no metric beat %0d cycles after a detector beat", LlrLatency);
 
   llr_from_beat :
@@ -63,10 +65,35 @@ module pfd_map_checker (
       map_llr_data[23:16] != Unbalanced && map_llr_data[31:24] != Unbalanced)
   else $error("%m: metric value -128, saturation is not symmetric");
 
+  // from the cycle after the flush takes hold, no output until new input
+  logic llr_quiet;
+  logic soft_quiet;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      llr_quiet  <= 1'b0;
+      soft_quiet <= 1'b0;
+    end else begin
+      if (flush) llr_quiet <= 1'b1;
+      else if (ic_tz_valid) llr_quiet <= 1'b0;
+      if (flush) soft_quiet <= 1'b1;
+      else if (dec_ext_valid != 2'b00) soft_quiet <= 1'b0;
+    end
+  end
+
+  llr_quiet_after_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) llr_quiet |-> !map_llr_valid)
+  else $error("%m: metric beat after a flush before a detector beat");
+
+  soft_quiet_after_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      soft_quiet |-> map_sv_valid == 2'b00 && map_var_valid == 2'b00)
+  else $error("%m: soft value or variance after a flush before a decoder beat");
+
   // decoder side, per lane
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
     soft_latency :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || flush)
       dec_ext_valid[lane] |-> ##SoftLatency map_sv_valid[lane])
     else $error("%m: no soft value %0d cycles after a decoder beat", SoftLatency);
 
@@ -77,7 +104,7 @@ module pfd_map_checker (
     else $error("%m: soft value without a decoder beat");
 
     var_latency :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || flush)
       dec_ext_valid[lane] && dec_ext_last[lane] |-> ##VarLatency map_var_valid[lane])
     else $error("%m: no variance %0d cycles after a last beat", VarLatency);
 
@@ -103,6 +130,7 @@ endmodule
 module pfd_map_ctx_checker (
     input logic clk,
     input logic rst_n,
+    input logic flush,
     input logic valid_s3,
     input logic tag_ready,
     input logic tag_valid,
@@ -112,6 +140,11 @@ module pfd_map_ctx_checker (
   tag_room :
   assert property (@(posedge clk) disable iff (!rst_n) valid_s3 |-> tag_ready)
   else $error("%m: context tag queue full");
+
+  // the flush pops the tag FIFO, which has no clear of its own
+  tags_empty_after_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(flush) |-> !tag_valid)
+  else $error("%m: context tags left after a flush");
 
   tag_with_result :
   assert property (@(posedge clk) disable iff (!rst_n) recip_valid |-> tag_valid)
@@ -154,6 +187,7 @@ endmodule
 bind pfd_map pfd_map_checker u_map_checker (
     .clk          (clk),
     .rst_n        (rst_n),
+    .flush        (flush_q),
     .sch_ctx_valid(sch_ctx_valid),
     .ic_tz_valid  (ic_tz_valid),
     .ic_tz_last   (ic_tz_last),
@@ -171,6 +205,7 @@ bind pfd_map pfd_map_checker u_map_checker (
 bind pfd_map_ctx pfd_map_ctx_checker u_ctx_checker (
     .clk        (clk),
     .rst_n      (rst_n),
+    .flush      (flush),
     .valid_s3   (valid_s3),
     .tag_ready  (tag_ready),
     .tag_valid  (tag_valid),

@@ -1,6 +1,7 @@
 module pfd_slv_checker (
     input logic       clk,
     input logic       rst_n,
+    input logic       flush,
     input logic       sch_pass_valid,
     input logic       sch_pass_last,
     input logic [9:0] sch_pass_pos,
@@ -27,7 +28,7 @@ known_controls :
   else $error("%m: beats in consecutive cycles");
 
   output_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
     sch_pass_valid |-> ##PFD_SLV_LATENCY slv_out_valid)
   else $error("%m: no output %0d cycles after a beat", PFD_SLV_LATENCY);
 
@@ -44,7 +45,7 @@ known_controls :
   else $error("%m: output position differs from its beat");
 
   gains_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
     sch_pass_valid && sch_pass_last |-> ##PFD_SLV_LATENCY slv_q0_valid)
   else $error("%m: no gains %0d cycles after the last beat", PFD_SLV_LATENCY);
 
@@ -53,6 +54,23 @@ known_controls :
       sch_pass_valid && sch_pass_last, PFD_SLV_LATENCY
   ))
   else $error("%m: gains without a last beat");
+
+  // from the cycle after the flush takes hold, no output until a new beat is taken
+  logic quiet;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) quiet <= 1'b0;
+    else if (flush) quiet <= 1'b1;
+    else if (sch_pass_valid) quiet <= 1'b0;
+  end
+
+  quiet_after_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) quiet |-> !slv_out_valid && !slv_q0_valid)
+  else $error("%m: output after a flush before a new beat");
+
+  lanes_empty_after_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) quiet |-> strobe == 2'b00 && gain_valid == 2'b00)
+  else $error("%m: a lane still works after a flush");
 
   clamps_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) slv_out_valid |-> slv_out_clamps <= 3'd4)
@@ -76,6 +94,7 @@ endmodule
 bind pfd_slv pfd_slv_checker u_slv_checker (
     .clk           (clk),
     .rst_n         (rst_n),
+    .flush         (flush_q),
     .sch_pass_valid(sch_pass_valid),
     .sch_pass_last (sch_pass_last),
     .sch_pass_pos  (sch_pass_pos),

@@ -10,6 +10,7 @@ module tb_slv;
   localparam int ErrorsShown = 20;
   localparam int ResetBeat = 517;
   localparam int ResetCycles = 3;
+  localparam int FlushBeat = 301;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -393,6 +394,23 @@ module tb_slv;
       drive_pass(case_names[index], index % 3, Positions);
       if (index % 2 == 1) repeat ($urandom_range(40)) @(negedge clk);
     end
+    drain();
+
+    // flush in mid-pass, then a pass from the first cycle in which the unit takes work; beats
+    // still in flight are dropped once the registered copy of sch_flush has taken hold
+    load_case(case_folders[2]);
+    drive_pass({case_names[2], " before flush"}, 1, FlushBeat);
+    repeat (FlushBeat % 7) @(negedge clk);
+    check(expected_beats.size() > 0, "flush with no beat in flight");
+    sch_flush = 1'b1;
+    repeat (2) @(negedge clk);
+    expected_beats.delete();
+    expected_gains.delete();
+    repeat (PFD_FLUSH_CYCLES - 2) @(negedge clk);
+    sch_flush = 1'b0;
+    @(negedge clk);
+    load_case(case_folders[3]);
+    drive_pass({case_names[3], " after flush"}, 0, Positions);
     drain();
 
     // reset in mid-pass, then a pass from the first cycle after it
