@@ -18,6 +18,7 @@ module tb_map;
   localparam int ResetRound = 1;
   localparam int ResetCycle = 700;
   localparam int ResetCycles = 3;
+  localparam int FlushRound = 3;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -28,6 +29,7 @@ module tb_map;
   initial #1 rst_n = 1'b0;
 
   // device under test
+  logic                   sch_flush = 1'b0;
   logic                   sch_ctx_valid = 1'b0;
   logic [            2:0] sch_ctx_user = '0;
   logic                   sch_ctx_mode = 1'b0;
@@ -76,7 +78,7 @@ module tb_map;
   pfd_map u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
-      .sch_flush    (1'b0),
+      .sch_flush    (sch_flush),
       .sch_ctx_valid(sch_ctx_valid),
       .sch_ctx_user (sch_ctx_user),
       .sch_ctx_mode (sch_ctx_mode),
@@ -500,6 +502,45 @@ module tb_map;
     fork
       detector_beat(-1, 0, 0);
       drive_block(0, first_qpsk, int'(context_user(first_qpsk)), 0);
+      load_contexts(2, 0);
+    join
+    drain();
+    run_round(2);
+    drain();
+
+    // flush with loads and beats in flight on every path; outputs that left before the registered
+    // copy took hold are still compared
+    $display("flush at cycle %0d of round %0d", ResetCycle, FlushRound);
+    fork
+      run_round(FlushRound);
+      begin
+        repeat (ResetCycle) @(negedge clk);
+        load_contexts(FlushRound, 0);
+      end
+      begin
+        repeat (ResetCycle + 3) @(negedge clk);
+        stop_traffic = 1'b1;
+        check(expected_llr.size() > 0 && expected_soft[0].size() + expected_soft[1].size() > 0,
+              "flush with an idle path");
+        sch_flush = 1'b1;
+        repeat (2) @(negedge clk);
+        expected_llr.delete();
+        for (int lane = 0; lane < Lanes; lane++) begin
+          expected_soft[lane].delete();
+          expected_block[lane].delete();
+        end
+        repeat (PFD_FLUSH_CYCLES - 2) @(negedge clk);
+        sch_flush = 1'b0;
+        // new input is taken from the second cycle after sch_flush falls
+        @(negedge clk);
+      end
+    join
+    stop_traffic = 1'b0;
+
+    // the flush leaves every context at zero gain, and a load and a block after it are exact
+    fork
+      detector_beat(-1, 0, 0);
+      drive_block(1, first_qpsk, int'(context_user(first_qpsk)), 0);
       load_contexts(2, 0);
     join
     drain();
