@@ -73,3 +73,6 @@ Weaknesses
   No test places a start beat in those cycles.
 - The mutant table holds 29 rows, because the line of M12 (``pfd_ilv_build``) is gone with the
   new permutation banks. No row has been drawn to replace it.
+- ``pfd_ic`` has no unit testbench, so its flush is exercised only by the top-level flush tests.
+  The unit tests of ``pfd_fft``, ``pfd_slv`` and ``pfd_map`` each flush in mid-traffic and compare
+  the work that follows with the model.

@@ -198,9 +198,14 @@ module pfd_map_ctx (
   wire [TAG_W-1:0] tag_out;
   wire [$clog2(TAG_DEPTH):0] unused_tag_count;
 
-  // the shared FIFO has no clear, so a flush pops it empty instead: it holds at most four tags,
-  // fewer than the cycles of a flush
+  // the shared FIFO has no clear, so a flush pops it empty instead, one tag per flush cycle
   wire tag_pop = recip_valid || flush;
+
+  generate
+    if (PFD_FLUSH_CYCLES < TAG_DEPTH) begin : g_error_flush
+      pfd_map_ctx_flush_shorter_than_tag_fifo u_error ();
+    end
+  endgenerate
 
   // the reciprocal holds at most three loads
   pfd_fifo #(
