@@ -71,3 +71,6 @@ Weaknesses
   taken, but ``ctl_job_valid`` is low for the few cycles in which ``pfd_ctl`` steps over aborted
   queue entries. A start beat that arrives then at a port with no job is discarded with its block.
   No test places a start beat in those cycles.
+- ``pfd_ic`` has no unit testbench, so its flush is exercised only by the top-level flush tests.
+  The unit tests of ``pfd_fft``, ``pfd_slv`` and ``pfd_map`` each flush in mid-traffic and compare
+  the work that follows with the model.

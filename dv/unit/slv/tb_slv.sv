@@ -10,6 +10,7 @@ module tb_slv;
   localparam int ErrorsShown = 20;
   localparam int ResetBeat = 517;
   localparam int ResetCycles = 3;
+  localparam int FlushBeat = 301;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -20,6 +21,7 @@ module tb_slv;
   initial #1 rst_n = 1'b0;
 
   // device under test
+  logic                     sch_flush = 1'b0;
   logic                     sch_pass_valid = 1'b0;
   logic [    PFD_LOG2N-1:0] sch_pass_pos = '0;
   logic                     sch_pass_first = 1'b0;
@@ -41,6 +43,7 @@ module tb_slv;
   pfd_slv u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
+      .sch_flush      (sch_flush),
       .sch_pass_valid (sch_pass_valid),
       .sch_pass_pos   (sch_pass_pos),
       .sch_pass_first (sch_pass_first),
@@ -200,6 +203,7 @@ module tb_slv;
   pfd_slv_recip u_recip (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (1'b0),
       .in_valid (recip_valid),
       .in_d     (recip_d),
       .out_valid(recip_out_valid),
@@ -390,6 +394,23 @@ module tb_slv;
       drive_pass(case_names[index], index % 3, Positions);
       if (index % 2 == 1) repeat ($urandom_range(40)) @(negedge clk);
     end
+    drain();
+
+    // flush in mid-pass, then a pass from the first cycle in which the unit takes work; beats
+    // still in flight are dropped once the registered copy of sch_flush has taken hold
+    load_case(case_folders[2]);
+    drive_pass({case_names[2], " before flush"}, 1, FlushBeat);
+    repeat (FlushBeat % 7) @(negedge clk);
+    check(expected_beats.size() > 0, "flush with no beat in flight");
+    sch_flush = 1'b1;
+    repeat (2) @(negedge clk);
+    expected_beats.delete();
+    expected_gains.delete();
+    repeat (PFD_FLUSH_CYCLES - 2) @(negedge clk);
+    sch_flush = 1'b0;
+    @(negedge clk);
+    load_case(case_folders[3]);
+    drive_pass({case_names[3], " after flush"}, 0, Positions);
     drain();
 
     // reset in mid-pass, then a pass from the first cycle after it
