@@ -49,7 +49,8 @@ ELAB = $(GATESYN) lint --top $(ELAB_TOP) --rules chip --no-latches \
 SYNTH_TOP ?= pfd_top
 SYNTH_FILELIST ?= rtl/pfd.f
 SYNTH_DIR ?= build/synth
-SYNTH = $(GATESYN) tools/synth.tcl $(SYNTH_TOP) $(SYNTH_FILELIST) syn/$(SYNTH_TOP).sdc $(SYNTH_DIR) \
+SYNTH_SDC ?= syn/$(SYNTH_TOP).sdc
+SYNTH = $(GATESYN) tools/synth.tcl $(SYNTH_TOP) $(SYNTH_FILELIST) $(SYNTH_SDC) $(SYNTH_DIR) \
 	$(NPROC) "$(SYN_DONT_USE)" "$(SYN_TIE_CELLS)" $(SYN_LIBS_WC) $(SYN_MACRO_LIBS)
 
 # every tool the CI targets call must be on PATH

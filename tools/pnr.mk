@@ -1,0 +1,32 @@
+# layout of each unit: synthesis of the unit, then the router under the stock OpenROAD-flow-scripts
+# included by the Makefile, which runs from the repository root
+
+LAYPNR ?= laypnr
+PNR_UNITS ?= ctl map ilv sch ic fft slv dec
+PNR_DIR ?= build/pnr
+NUM_CORES ?= $(NPROC)
+
+.PHONY: pnr $(addprefix pnr-,$(UNITS))
+
+# units one after the other, so each run has every core
+pnr:
+	@status=0; for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
+	syn/pnr_report.sh $(PNR_DIR) $(PNR_UNITS) || status=1; exit $$status
+
+# the flow's library and LEF lists go to pnr_libs.txt for the report's timing at each corner
+$(addprefix pnr-,$(UNITS)): pnr-%:
+	@test -f rtl/$*.f || { echo "pnr: rtl/$*.f is missing" >&2; exit 1; }
+	@mkdir -p $(PNR_DIR)/$*/synth
+	$(MAKE) --no-print-directory synth SYNTH_TOP=pfd_$* SYNTH_FILELIST=rtl/$*.f SYNTH_SDC=syn/unit.sdc \
+		SYNTH_DIR=$(PNR_DIR)/$*/synth NPROC=$(NUM_CORES)
+	cd $(PNR_DIR)/$* && \
+	macros="$$({ grep -o '\bfake[a-z0-9]*_[0-9]*x[0-9]*\b' synth/pfd_$*.v || true; } | sort -u | tr '\n' ' ')" && \
+	flow="$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk PNR_TOP=pfd_$* \
+		PNR_NETLIST=$(CURDIR)/$(PNR_DIR)/$*/synth/pfd_$*.v PNR_SDC=$(CURDIR)/syn/unit.sdc" && \
+	{ $$flow PNR_MACROS="$$macros" OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(NUM_CORES) \
+		> flow.log 2>&1 || { tail -n 40 flow.log; exit 1; }; } && \
+	{ echo "WC $$($$flow -s PNR_MACROS="$$macros" print-WC_LIB_FILES | sed 's/^[A-Z_]*: *//')"; \
+	  echo "BC $$($$flow -s PNR_MACROS="$$macros" print-BC_LIB_FILES | sed 's/^[A-Z_]*: *//')"; \
+	  echo "LEFS $$($$flow -s PNR_MACROS="$$macros" print-TECH_LEF print-SC_LEF print-ADDITIONAL_LEFS | \
+		sed 's/^[A-Z_]*: *//' | tr '\n' ' ')"; } > pnr_libs.txt
+	@syn/pnr_report.sh $(PNR_DIR) $*
