@@ -8,6 +8,7 @@ TEST_JOBS ?= $(shell n=$$(( $$(nproc) / 2 )); echo $$(( n > 0 ? n : 1 )))
 
 include tools/tools.mk
 include syn/libs.mk
+include tools/pnr.mk
 
 # test fragments append to TESTS (and COVERAGE_TESTS) and define test-NAME
 TESTS :=
