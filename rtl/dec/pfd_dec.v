@@ -95,6 +95,16 @@ module pfd_dec (
   output wire [PFD_BITS_W-1:0] m_axis_bits_tdata;
   output wire m_axis_bits_tlast;
 
+  // flush at the boundary; the lanes and their buffers keep copies of their own
+  reg flush_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= sch_flush;
+    end
+  end
+
   // trellis tables, 0 for QPSK and 1 for 16-QAM
   wire [          TABLES*CANDIDATES-1:0] table_branch_valid;
   wire [  TABLES*CANDIDATES*STATE_W-1:0] table_branch_next;
@@ -155,6 +165,7 @@ module pfd_dec (
 
   generate
     for (index = 0; index < LANES; index = index + 1) begin : g_lane
+      wire                            skid_ready;
       wire                            step_valid;
       wire                            step_ready;
       wire [              SKID_W-1:0] step_data;
@@ -178,14 +189,14 @@ module pfd_dec (
       wire [  CANDIDATES*STATE_W-1:0] pred_source;
       wire [  CANDIDATES*SYMBOLS-1:0] pred_codes;
 
-      // input register
+      // input register, emptied by the flush (two entries in two of its cycles)
       pfd_skid #(
           .WIDTH(SKID_W)
       ) u_skid (
           .clk(clk),
           .rst_n(rst_n),
-          .in_valid(ilv_dec_valid[index]),
-          .in_ready(ilv_dec_ready[index]),
+          .in_valid(ilv_dec_valid[index] && !flush_q),
+          .in_ready(skid_ready),
           .in_data({
             ilv_dec_mode[index],
             ilv_dec_user[index*USER_W+:USER_W],
@@ -194,9 +205,11 @@ module pfd_dec (
             ilv_dec_data[index*LLR_PAIR_W+:LLR_PAIR_W]
           }),
           .out_valid(step_valid),
-          .out_ready(step_ready),
+          .out_ready(step_ready || flush_q),
           .out_data(step_data)
       );
+
+      assign ilv_dec_ready[index] = skid_ready && !flush_q;
 
       // table of the lane's mode
       assign branch_valid = table_branch_valid[mode*CANDIDATES+:CANDIDATES];
@@ -212,6 +225,7 @@ module pfd_dec (
       ) u_lane (
           .clk           (clk),
           .rst_n         (rst_n),
+          .flush         (sch_flush),
           .in_valid      (step_valid),
           .in_ready      (step_ready),
           .in_llr        (step_data[0+:LLR_PAIR_W]),
@@ -252,6 +266,7 @@ module pfd_dec (
       pfd_dec_hd u_hd (
           .clk          (clk),
           .rst_n        (rst_n),
+          .flush        (sch_flush),
           .alloc_ready  (alloc_ready),
           .alloc_buffer (alloc_buffer),
           .block_start  (block_start),

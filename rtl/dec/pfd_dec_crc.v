@@ -1,6 +1,7 @@
 module pfd_dec_crc (
     clk,
     rst_n,
+    flush,
     word_valid,
     word_first,
     word_last,
@@ -31,6 +32,7 @@ module pfd_dec_crc (
 
   input wire clk;
   input wire rst_n;
+  input wire flush;
   input wire word_valid;
   input wire word_first;
   input wire word_last;
@@ -68,6 +70,15 @@ module pfd_dec_crc (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      busy_q       <= 1'b0;
+      last_q       <= 1'b0;
+      done_q       <= 1'b0;
+      pass_q       <= 1'b0;
+      mode_q       <= 1'b0;
+      byte_index_q <= {BYTE_INDEX_W{1'b0}};
+      shift_q      <= {WORD_W{1'b0}};
+      crc_q        <= CRC_INIT;
+    end else if (flush) begin
       busy_q       <= 1'b0;
       last_q       <= 1'b0;
       done_q       <= 1'b0;

@@ -1,6 +1,7 @@
 module pfd_dec_hd (
     clk,
     rst_n,
+    flush,
     alloc_ready,
     alloc_buffer,
     block_start,
@@ -51,6 +52,7 @@ module pfd_dec_hd (
 
   input wire clk;
   input wire rst_n;
+  input wire flush;
   output wire alloc_ready;
   output wire alloc_buffer;
   input wire block_start;
@@ -91,6 +93,16 @@ module pfd_dec_hd (
   reg last_buffer_q;
   reg [USER_W-1:0] last_user_q;
 
+  // flush copy of this lane's buffers
+  reg flush_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= flush;
+    end
+  end
+
   wire crc_done;
   wire crc_pass;
   wire decision_buffer = waiting_first_q;
@@ -102,6 +114,17 @@ module pfd_dec_hd (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      for (buffer = 0; buffer < BUFFERS; buffer = buffer + 1) begin
+        state_q[buffer] <= ST_FREE;
+        user_q[buffer]  <= {USER_W{1'b0}};
+      end
+      waiting_q        <= 2'd0;
+      waiting_first_q  <= 1'b0;
+      waiting_second_q <= 1'b0;
+      last_buffer_q    <= 1'b0;
+      last_user_q      <= {USER_W{1'b0}};
+      mode_q           <= {BUFFERS{1'b0}};
+    end else if (flush_q) begin
       for (buffer = 0; buffer < BUFFERS; buffer = buffer + 1) begin
         state_q[buffer] <= ST_FREE;
         user_q[buffer]  <= {USER_W{1'b0}};
@@ -165,6 +188,7 @@ module pfd_dec_hd (
   pfd_dec_crc u_crc (
       .clk       (clk),
       .rst_n     (rst_n),
+      .flush     (flush_q),
       .word_valid(word_valid),
       .word_first(word_index == {WINDOW_W{1'b0}}),
       .word_last (word_last),
@@ -188,6 +212,8 @@ module pfd_dec_hd (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      spill_count_q <= 2'd0;
+    end else if (flush_q) begin
       spill_count_q <= 2'd0;
     end else if (word_valid) begin
       spill_count_q <= word_mode ? 2'd2 : 2'd0;
@@ -244,10 +270,10 @@ module pfd_dec_hd (
 
   assign alloc_ready  = free0 || free1;
   assign alloc_buffer = !free0;
-  assign done_valid   = crc_done;
+  assign done_valid   = crc_done && !flush_q;
   assign done_user    = last_user_q;
   assign done_pass    = crc_pass;
-  assign send_valid   = rel_valid && rel_send;
+  assign send_valid   = rel_valid && rel_send && !flush_q;
   assign send_buffer  = decision_buffer;
   assign send_user    = user_q[decision_buffer];
   assign send_mode    = mode_q[decision_buffer];

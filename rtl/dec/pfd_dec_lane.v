@@ -1,6 +1,7 @@
 module pfd_dec_lane (
     clk,
     rst_n,
+    flush,
     in_valid,
     in_ready,
     in_llr,
@@ -70,6 +71,7 @@ module pfd_dec_lane (
 
   input wire clk;
   input wire rst_n;
+  input wire flush;
   input wire in_valid;
   output wire in_ready;
   input wire [LLR_PAIR_W-1:0] in_llr;
@@ -143,6 +145,18 @@ module pfd_dec_lane (
   reg fire_q;
   wire output_busy;
 
+  // flush copy of this lane
+  reg flush_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= flush;
+    end
+  end
+
+  wire step_offered = in_valid && !flush_q;
+
   // a period with no window in flight has no phase, so a block may start at once
   wire windows_empty = !in_period_q && !train_valid_q && !forward_valid_q && !output_valid_q;
   wire [PHASE_W-1:0] phase = windows_empty ? {PHASE_W{1'b0}} : phase_q;
@@ -152,11 +166,11 @@ module pfd_dec_lane (
       forward_valid_s2 || output_valid_s2;
   wire windows_busy = train_valid_q || forward_valid_q || output_valid_q || stages_busy;
   wire mode_match = in_mode == lane_mode_q;
-  wire                start = at_boundary && !in_busy_q && in_valid && mode_match &&
+  wire                start = at_boundary && !in_busy_q && step_offered && mode_match &&
       table_ready[lane_mode_q] && block_allowed;
   wire period_input = at_boundary ? (in_busy_q || start) : in_period_q;
-  wire tick = period_input ? in_valid : windows_busy;
-  wire accept = in_valid && period_input;
+  wire tick = period_input ? step_offered : windows_busy && !flush_q;
+  wire accept = step_offered && period_input;
   wire idle = windows_empty && !stages_busy && !fire_q && !output_busy && !in_busy_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -177,9 +191,26 @@ module pfd_dec_lane (
       output_valid_q   <= 1'b0;
       output_window_q  <= {WINDOW_W{1'b0}};
       output_tag_q     <= {TAG_W{1'b0}};
+    end else if (flush_q) begin
+      lane_mode_q      <= 1'b0;
+      phase_q          <= {PHASE_W{1'b0}};
+      period_q         <= {BANK_W{1'b0}};
+      in_busy_q        <= 1'b0;
+      in_period_q      <= 1'b0;
+      in_window_q      <= {WINDOW_W{1'b0}};
+      in_tag_q         <= {TAG_W{1'b0}};
+      train_valid_q    <= 1'b0;
+      train_window_q   <= {WINDOW_W{1'b0}};
+      train_tag_q      <= {TAG_W{1'b0}};
+      forward_valid_q  <= 1'b0;
+      forward_window_q <= {WINDOW_W{1'b0}};
+      forward_tag_q    <= {TAG_W{1'b0}};
+      output_valid_q   <= 1'b0;
+      output_window_q  <= {WINDOW_W{1'b0}};
+      output_tag_q     <= {TAG_W{1'b0}};
     end else begin
       // the tables follow the mode of the next block once the lane has drained
-      if (idle && in_valid && !mode_match) begin
+      if (idle && step_offered && !mode_match) begin
         lane_mode_q <= in_mode;
       end
 
@@ -222,6 +253,22 @@ module pfd_dec_lane (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      phase_s1          <= {PHASE_W{1'b0}};
+      period_s1         <= {BANK_W{1'b0}};
+      train_valid_s1    <= 1'b0;
+      train_window_s1   <= {WINDOW_W{1'b0}};
+      forward_valid_s1  <= 1'b0;
+      forward_window_s1 <= {WINDOW_W{1'b0}};
+      output_valid_s1   <= 1'b0;
+      output_window_s1  <= {WINDOW_W{1'b0}};
+      output_tag_s1     <= {TAG_W{1'b0}};
+      phase_s2          <= {PHASE_W{1'b0}};
+      alpha_bank_s2     <= 1'b0;
+      forward_valid_s2  <= 1'b0;
+      output_valid_s2   <= 1'b0;
+      output_window_s2  <= {WINDOW_W{1'b0}};
+      output_tag_s2     <= {TAG_W{1'b0}};
+    end else if (flush_q) begin
       phase_s1          <= {PHASE_W{1'b0}};
       period_s1         <= {BANK_W{1'b0}};
       train_valid_s1    <= 1'b0;
@@ -475,6 +522,7 @@ module pfd_dec_lane (
   ) u_out (
       .clk           (clk),
       .rst_n         (rst_n),
+      .flush         (flush_q),
       .in_valid      (fire_q),
       .in_mode       (lane_mode_q),
       .in_alpha      (alpha_stored),
@@ -528,6 +576,9 @@ module pfd_dec_lane (
     if (!rst_n) begin
       word_q       <= {WORD_W{1'b0}};
       word_valid_q <= 1'b0;
+    end else if (flush_q) begin
+      word_q       <= {WORD_W{1'b0}};
+      word_valid_q <= 1'b0;
     end else begin
       word_valid_q <= step_valid && step_window_end;
       if (step_valid) begin
@@ -561,10 +612,10 @@ module pfd_dec_lane (
   assign block_start = tick && start;
   assign lane_mode   = lane_mode_q;
   assign lane_idle   = idle;
-  assign ext_valid   = step_valid;
+  assign ext_valid   = step_valid && !flush_q;
   assign ext_step    = step;
   assign ext_tag     = step_info[STEP_W+:TAG_W];
-  assign ext_last    = step_valid && step_block_end;
+  assign ext_last    = ext_valid && step_block_end;
   assign word_valid  = word_valid_q;
   assign word_index  = word_index_q;
   assign word_data   = word_data_q;

@@ -1,6 +1,7 @@
 module pfd_dec_out (
     clk,
     rst_n,
+    flush,
     in_valid,
     in_mode,
     in_alpha,
@@ -45,6 +46,7 @@ module pfd_dec_out (
 
   input wire clk;
   input wire rst_n;
+  input wire flush;
   input wire in_valid;
   input wire in_mode;
   input wire [STATES*PM_W-1:0] in_alpha;
@@ -172,6 +174,8 @@ module pfd_dec_out (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_q <= 4'd0;
+    end else if (flush) begin
       valid_q <= 4'd0;
     end else begin
       valid_q <= {valid_q[2:0], in_valid};

@@ -1,6 +1,8 @@
 module pfd_dec_checker (
     input logic        clk,
     input logic        rst_n,
+    input logic        sch_flush,
+    input logic        flush,
     input logic [ 1:0] ilv_dec_valid,
     input logic [ 1:0] ilv_dec_ready,
     input logic [31:0] ilv_dec_data,
@@ -45,7 +47,8 @@ module pfd_dec_checker (
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
     // stimulus: a step offered is held until taken
     input_held :
-    assert property (ilv_dec_valid[lane] && !ilv_dec_ready[lane] |=> ilv_dec_valid[lane] && $stable(
+    assert property (!sch_flush && !flush && ilv_dec_valid[lane] && !ilv_dec_ready[lane] |=>
+        ilv_dec_valid[lane] && $stable(
         {ilv_dec_data[16*lane+:16], ilv_dec_first[lane], ilv_dec_last[lane],
                  ilv_dec_user[3*lane+:3], ilv_dec_mode[lane]}
     ))
@@ -62,6 +65,40 @@ module pfd_dec_checker (
     assert property (dec_ext_valid[lane] |-> dec_ext_data[16*lane+:8] != 8'h80 &&
         dec_ext_data[16*lane+8+:8] != 8'h80)
     else $error("lane %0d: extrinsic value of -128", lane);
+  end
+
+  // flush: the packer is idle, and a flushed lane is quiet until it takes a new step
+  flush_packer_idle :
+  assert property (sch_flush || flush |-> dec_bits_idle)
+  else $error("flush while a packet is pending or on m_axis_bits");
+
+  flush_frees_buffers :
+  assert property ($fell(flush) |->
+      {lane1_buffer1, lane1_buffer0, lane0_buffer1, lane0_buffer0} == 8'd0 &&
+      waiting0 == 2'd0 && waiting1 == 2'd0)
+  else $error("a hard-decision buffer is still taken after a flush");
+
+  logic [1:0] flushed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flushed_q <= 2'b00;
+    end else begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (flush) flushed_q[lane] <= 1'b1;
+        else if (ilv_dec_valid[lane] && ilv_dec_ready[lane]) flushed_q[lane] <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_flush
+    quiet_after_flush :
+    assert property (flush || flushed_q[lane] |-> !dec_ext_valid[lane] && !dec_done_valid[lane])
+    else $error("lane %0d: output after a flush before a new step was taken", lane);
+
+    no_step_taken_in_flush :
+    assert property (flush |-> !ilv_dec_ready[lane])
+    else $error("lane %0d: ready during a flush", lane);
   end
 
   // a decision needs a decoded block that waits for it
@@ -237,6 +274,8 @@ endmodule
 bind pfd_dec pfd_dec_checker u_dec_checker (
     .clk                 (clk),
     .rst_n               (rst_n),
+    .sch_flush           (sch_flush),
+    .flush               (flush_q),
     .ilv_dec_valid       (ilv_dec_valid),
     .ilv_dec_ready       (ilv_dec_ready),
     .ilv_dec_data        (ilv_dec_data),
@@ -277,7 +316,7 @@ bind pfd_dec pfd_dec_checker u_dec_checker (
 bind pfd_dec_lane pfd_dec_lane_checker u_lane_checker (
     .clk         (clk),
     .rst_n       (rst_n),
-    .in_valid    (in_valid),
+    .in_valid    (step_offered),
     .in_ready    (in_ready),
     .in_first    (in_first),
     .in_last     (in_last),

@@ -1,6 +1,7 @@
 module pfd_dec_hd_checker (
     input logic       clk,
     input logic       rst_n,
+    input logic       flush,
     input logic       word_valid,
     input logic       word_mode,
     input logic [1:0] spill_count,
@@ -9,7 +10,7 @@ module pfd_dec_hd_checker (
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || flush);
 
   // the last two thirds of a 16-QAM word are written before the next window word
   assert property (word_valid |-> spill_count == 2'd0)
@@ -26,6 +27,7 @@ endmodule
 bind pfd_dec_hd pfd_dec_hd_checker u_hd_checker (
     .clk        (clk),
     .rst_n      (rst_n),
+    .flush      (flush_q),
     .word_valid (word_valid),
     .word_mode  (word_mode),
     .spill_count(spill_count_q),

@@ -15,6 +15,8 @@ module tb_dec;
   localparam int DropWordsTaken[5] = '{0, 1, 16, 31, 32};
   localparam int DropDelayMax = 5;
   localparam int DropBlocks = 12;
+  localparam int FlushCycles = 8;
+  localparam int FlushDelay = 300;
   localparam logic [15:0] TableWriteOnes = 16'h080e;
   localparam logic [15:0] TableReadMask = 16'hf7f1;
 
@@ -302,6 +304,54 @@ module tb_dec;
       play_list(1, names_57, 0);
     join
     wait_quiet();
+
+    // Flush in mid-block. Each lane holds a decoded block with no decision and is inside the next
+    // one, so both of its buffers are taken. After the flush the tables are kept and each lane
+    // decodes two blocks with no decision between them, which needs both of its buffers.
+    $display("flush in mid-block");
+    write_table(1'b0, case_trellis[case_23_35]);
+    hold_decisions = 1'b1;
+    fork
+      begin
+        play(0, case_23_35, 0, -1, 1'b1);
+        play(0, case_23_35, 0);
+      end
+      begin
+        play(1, case_23_35, 2, -1, 1'b1);
+        play(1, case_23_35, 2);
+      end
+      begin
+        wait_decided(1);
+        repeat (FlushDelay) @(posedge clk);
+        check(ext_queue[0].size() == 1 && ext_queue[1].size() == 1,
+              "a lane is not inside its second block at the flush");
+        flush_dut();
+      end
+    join
+    check_table(1'b0, case_trellis[case_23_35]);
+    check_table(1'b1, qam_table);
+    begin
+      int checked_before;
+      int case_last;
+      checked_before = blocks_checked;
+      case_last = find_case(names_23_35[names_23_35.size()-1]);
+      fork
+        begin
+          play(0, case_23_35, 0, -1, 1'b1);
+          play(0, case_last, 0);
+        end
+        begin
+          play(1, case_last, 3, -1, 1'b1);
+          play(1, case_23_35, 0);
+        end
+      join
+      wait_decided(2);
+      check(blocks_checked - checked_before == 4, $sformatf(
+            "%0d blocks decoded after the flush, expected 4", blocks_checked - checked_before));
+    end
+    hold_decisions = 1'b0;
+    wait_quiet();
+    write_table(1'b0, case_trellis[case_57]);
 
     // packet drops between the lanes, then the next blocks as usual
     $display("packet drops");

@@ -9,6 +9,7 @@
   // a falling edge of the asynchronous reset before the first clock edge
   initial #1 rst_n = 1'b0;
 
+  logic         sch_flush = 1'b0;
   logic [  1:0] ilv_dec_valid;
   wire  [  1:0] ilv_dec_ready;
   logic [ 31:0] ilv_dec_data;
@@ -48,6 +49,7 @@
   pfd_dec u_dut (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .sch_flush           (sch_flush),
       .ilv_dec_valid       (ilv_dec_valid),
       .ilv_dec_ready       (ilv_dec_ready),
       .ilv_dec_data        (ilv_dec_data),
@@ -545,6 +547,37 @@
     join
     wait_quiet();
     check(packets_checked > checked_before, "no packet after the drops");
+  endtask
+
+  // Flush as the scheduler drives it: high for FlushCycles cycles with the packer idle, the step
+  // sources stopping one cycle later as the interleaver's do. Every block in flight is forgotten.
+  task automatic flush_dut();
+    @(negedge clk);
+    check(dec_bits_idle, "the packer is busy at a flush");
+    sch_flush = 1'b1;
+    @(negedge clk);
+    abort_drivers = 1'b1;
+    ilv_dec_valid = 2'b00;
+    repeat (FlushCycles - 1) @(negedge clk);
+    sch_flush = 1'b0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      ext_queue[lane].delete();
+      done_queue[lane].delete();
+      decide_queue[lane].delete();
+      decide_cycle[lane].delete();
+      for (int index = 0; index < Steps; index++) seen[lane][index] = 1'b0;
+      seen_count[lane] = 0;
+    end
+    abort_drivers = 1'b0;
+  endtask
+
+  task automatic wait_decided(input int blocks);
+    int waited = 0;
+    while (decide_queue[0].size() < blocks || decide_queue[1].size() < blocks) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 20000) $fatal(1, "%0d blocks per lane not decoded after %0d cycles", blocks, waited);
+    end
   endtask
 
   // table access

@@ -14,6 +14,7 @@ module tb_dec_qam;
   localparam int DropWordsTaken[3] = '{0, 48, 96};
   localparam int DropDelayMax = 5;
   localparam int DropBlocks = 10;
+  localparam int FlushCycles = 8;
   localparam logic [15:0] TableWriteOnes = 16'h0000;
   localparam logic [15:0] TableReadMask = 16'hffff;
 
