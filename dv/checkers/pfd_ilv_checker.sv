@@ -89,6 +89,7 @@ endmodule
 module pfd_ilv_stream_checker (
     input logic       clk,
     input logic       rst_n,
+    input logic       flush,
     input logic       start,
     input logic       take,
     input logic       ready,
@@ -100,7 +101,7 @@ module pfd_ilv_stream_checker (
 );
 
   start_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
       start |-> count == 2'd0 && !pending && left == 8'd0)
   else $error("%m: walk started over an unfinished one");
 
@@ -108,8 +109,13 @@ module pfd_ilv_stream_checker (
   assert property (@(posedge clk) disable iff (!rst_n) take |-> ready)
   else $error("%m: entry taken with no word held");
 
-  no_overflow :
+  flush_ends_walk :
   assert property (@(posedge clk) disable iff (!rst_n)
+      $fell(flush) |-> count == 2'd0 && !pending && left == 8'd0)
+  else $error("%m: walk still open after a flush");
+
+  no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
       fill_valid |-> count < 2'd2 || pop)
   else $error("%m: word returned with two words held");
 
@@ -175,6 +181,7 @@ module pfd_ilv_invalid_bank_checker #(
 ) (
     input logic              clk,
     input logic              rst_n,
+    input logic              flush,
     input logic              start,
     input logic [       3:0] start_bank,
     input logic [      15:0] bank_valid,
@@ -194,6 +201,9 @@ module pfd_ilv_invalid_bank_checker #(
     if (!rst_n) begin
       run_invalid  <= 1'b0;
       invalid_read <= '0;
+    end else if (flush) begin
+      run_invalid  <= 1'b0;
+      invalid_read <= '0;
     end else begin
       if (start) begin
         run_invalid <= !bank_valid[start_bank];
@@ -203,34 +213,103 @@ module pfd_ilv_invalid_bank_checker #(
   end
 
   invalid_start_reported :
-  assert property (@(posedge clk) disable iff (!rst_n) start_invalid |=> perr)
+  assert property (@(posedge clk) disable iff (!rst_n || flush) start_invalid |=> perr)
   else $error("%m: start on an invalid bank without a parity error");
 
   invalid_output_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
       invalid_read[DELAY-1] |-> out_valid && out_data == '0)
   else $error("%m: values from an invalid bank");
+
+endmodule
+
+module pfd_ilv_lane_flush_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       flush,
+    input logic [1:0] buffer0,
+    input logic [1:0] buffer1,
+    input logic       run,
+    input logic [3:0] out_count,
+    input logic       in_flight
+);
+
+  // the queue drains within the flush, and nothing of the job is left
+  flush_empties_lane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $fell(flush) |-> buffer0 == 2'd0 && buffer1 == 2'd0 && !run && out_count == 4'd0 && !in_flight)
+  else $error("%m: lane not empty after a flush");
 
 endmodule
 
 module pfd_ilv_checker (
     input logic        clk,
     input logic        rst_n,
+    input logic        sch_flush,
+    input logic        flush,
+    input logic        assign_valid,
+    input logic        assign_ready,
+    input logic        assign_lane,
+    input logic [ 1:0] dec_valid,
+    input logic        gather_start,
+    input logic        gather_valid,
+    input logic        gather_busy,
+    input logic [ 3:0] soft_busy,
     input logic [ 1:0] lane_start,
     input logic [ 7:0] lane_start_bank,
-    input logic        gather_start,
+    input logic        gather_fwd_start,
     input logic [ 3:0] gather_start_bank,
     input logic [15:0] bank_valid,
     input logic        perr
 );
 
+  // a flushed lane or gather is quiet until it is given new work
+  logic [1:0] lane_flushed_q;
+  logic       gather_flushed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_flushed_q   <= 2'b00;
+      gather_flushed_q <= 1'b0;
+    end else begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (flush) lane_flushed_q[lane] <= 1'b1;
+        else if (assign_valid && assign_ready && assign_lane == lane) lane_flushed_q[lane] <= 1'b0;
+      end
+      if (flush) gather_flushed_q <= 1'b1;
+      else if (gather_start) gather_flushed_q <= 1'b0;
+    end
+  end
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_flush
+    lane_quiet_after_flush :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        flush || lane_flushed_q[lane] |-> !dec_valid[lane])
+    else $error("%m: lane %0d step after a flush before a new assignment", lane);
+  end
+
+  gather_quiet_after_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush || gather_flushed_q |-> !gather_valid)
+  else $error("%m: gather beat after a flush before a new gather start");
+
+  no_assignment_in_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |-> !assign_ready)
+  else $error("%m: assignment ready during a flush");
+
+  flush_ends_gather :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $fell(flush) |-> !gather_busy && soft_busy == 4'd0)
+  else $error("%m: gather still holds a buffer after a flush");
+
   // a read of an invalid bank always reaches ilv_perr, two cycles after its start
   wire invalid_start = (lane_start[0] && !bank_valid[lane_start_bank[3:0]])
       || (lane_start[1] && !bank_valid[lane_start_bank[7:4]])
-      || (gather_start && !bank_valid[gather_start_bank]);
+      || (gather_fwd_start && !bank_valid[gather_start_bank]);
 
   invalid_bank_perr :
-  assert property (@(posedge clk) disable iff (!rst_n) invalid_start |-> ##2 perr)
+  assert property (@(posedge clk) disable iff (!rst_n || sch_flush || flush)
+      invalid_start |-> ##2 perr)
   else $error("%m: lane or gather on an invalid bank without ilv_perr");
 
 endmodule
@@ -262,6 +341,7 @@ bind pfd_ilv_bank pfd_ilv_bank_checker u_bank_checker (
 bind pfd_ilv_stream pfd_ilv_stream_checker u_stream_checker (
     .clk       (clk),
     .rst_n     (rst_n),
+    .flush     (flush),
     .start     (start),
     .take      (take),
     .ready     (ready),
@@ -292,6 +372,7 @@ bind pfd_ilv_lane pfd_ilv_invalid_bank_checker #(
 ) u_lane_checker (
     .clk       (clk),
     .rst_n     (rst_n),
+    .flush     (flush_q),
     .start     (start),
     .start_bank(start_bank),
     .bank_valid(bank_valid),
@@ -307,6 +388,7 @@ bind pfd_ilv_gather pfd_ilv_invalid_bank_checker #(
 ) u_gather_checker (
     .clk       (clk),
     .rst_n     (rst_n),
+    .flush     (flush_q),
     .start     (fwd_start),
     .start_bank(fwd_start_bank),
     .bank_valid(bank_valid),
@@ -316,12 +398,33 @@ bind pfd_ilv_gather pfd_ilv_invalid_bank_checker #(
     .out_data  (gather_data)
 );
 
+bind pfd_ilv_lane pfd_ilv_lane_flush_checker u_lane_flush_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .flush    (flush_q),
+    .buffer0  (state_q[0]),
+    .buffer1  (state_q[1]),
+    .run      (run_q),
+    .out_count(out_count),
+    .in_flight(d1_valid_q || d2_valid_q || d3_valid_q)
+);
+
 bind pfd_ilv pfd_ilv_checker u_ilv_checker (
     .clk              (clk),
     .rst_n            (rst_n),
+    .sch_flush        (sch_flush),
+    .flush            (flush_q),
+    .assign_valid     (sch_assign_valid),
+    .assign_ready     (ilv_assign_ready),
+    .assign_lane      (sch_assign_lane),
+    .dec_valid        (ilv_dec_valid),
+    .gather_start     (sch_gather_start),
+    .gather_valid     (ilv_gather_valid),
+    .gather_busy      (gather_busy),
+    .soft_busy        (gather_soft_busy),
     .lane_start       (lane_start),
     .lane_start_bank  (lane_start_bank),
-    .gather_start     (gather_fwd_start),
+    .gather_fwd_start (gather_fwd_start),
     .gather_start_bank(gather_fwd_start_bank),
     .bank_valid       (ilv_perm_valid),
     .perr             (ilv_perr)

@@ -99,6 +99,16 @@ module pfd_ilv (
   output wire ilv_gather_last;
   output wire ilv_perr;
 
+  // flush at the boundary; the lanes, the gather and the table streams keep copies of their own
+  reg flush_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= sch_flush;
+    end
+  end
+
   // users: lane, bank and mode from the assignment, soft-value buffer from the lane start
   reg     [       PFD_NU-1:0] user_lane_q;
   reg     [PFD_NU*BANK_W-1:0] user_bank_q;
@@ -132,6 +142,12 @@ module pfd_ilv (
       user_mode_q <= {PFD_NU{1'b0}};
       user_soft_q <= {PFD_NU{1'b0}};
       soft_next_q <= {LANES{1'b0}};
+    end else if (flush_q) begin
+      user_lane_q <= {PFD_NU{1'b0}};
+      user_bank_q <= {(PFD_NU * BANK_W) {1'b0}};
+      user_mode_q <= {PFD_NU{1'b0}};
+      user_soft_q <= {PFD_NU{1'b0}};
+      soft_next_q <= {LANES{1'b0}};
     end else begin
       if (assign_take) begin
         user_lane_q[sch_assign_user] <= sch_assign_lane;
@@ -157,7 +173,7 @@ module pfd_ilv (
     end
   end
 
-  assign ilv_assign_ready = open_q && lane_free[sch_assign_lane];
+  assign ilv_assign_ready = open_q && !flush_q && lane_free[sch_assign_lane];
 
   // permutation banks
   wire                   gather_fwd_start;
@@ -173,6 +189,7 @@ module pfd_ilv (
   pfd_ilv_perm u_perm (
       .clk               (clk),
       .rst_n             (rst_n),
+      .flush             (sch_flush),
       .ctl_perm_cfg_valid(ctl_perm_cfg_valid),
       .ctl_perm_bank     (ctl_perm_bank),
       .ctl_perm_kind     (ctl_perm_kind),
@@ -222,6 +239,7 @@ module pfd_ilv (
       pfd_ilv_lane u_lane (
           .clk         (clk),
           .rst_n       (rst_n),
+          .flush       (sch_flush),
           .assign_valid(assign_take && sch_assign_lane == g),
           .assign_user (sch_assign_user),
           .assign_bank (sch_assign_bank),
@@ -257,6 +275,7 @@ module pfd_ilv (
       pfd_ilv_soft u_soft (
           .clk     (clk),
           .rst_n   (rst_n),
+          .flush   (flush_q),
           .sv_valid(map_sv_valid[g]),
           .sv_step (map_sv_step[g*STEP_W+:STEP_W]),
           .sv_data (map_sv_data[g*SOFT_W+:SOFT_W]),
@@ -273,15 +292,21 @@ module pfd_ilv (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       soft_read_lane_q <= 1'b0;
+    end else if (flush_q) begin
+      soft_read_lane_q <= 1'b0;
     end else if (|gather_soft_rd) begin
       soft_read_lane_q <= gather_soft_lane;
     end
   end
 
+  wire gather_valid;
+  wire gather_last;
+
   pfd_ilv_gather u_gather (
       .clk           (clk),
       .rst_n         (rst_n),
-      .start         (sch_gather_start),
+      .flush         (sch_flush),
+      .start         (sch_gather_start && !flush_q),
       .start_lane    (user_lane_q[sch_gather_user]),
       .start_buf     (user_soft_q[sch_gather_user]),
       .start_bank    (user_bank_q[sch_gather_user*BANK_W+:BANK_W]),
@@ -302,12 +327,15 @@ module pfd_ilv (
       .soft_buf      (gather_soft_buf),
       .soft_addr     (gather_soft_addr),
       .soft_data     (soft_data[soft_read_lane_q*PARTS*SOFT_W+:PARTS*SOFT_W]),
-      .gather_valid  (ilv_gather_valid),
+      .gather_valid  (gather_valid),
       .gather_addr   (ilv_gather_addr),
       .gather_data   (ilv_gather_data),
-      .gather_last   (ilv_gather_last),
+      .gather_last   (gather_last),
       .perr          (gather_perr)
   );
+
+  assign ilv_gather_valid = gather_valid && !flush_q;
+  assign ilv_gather_last  = gather_last && !flush_q;
 
   // parity errors of every buffer, one pulse per cycle
   reg perr_q;

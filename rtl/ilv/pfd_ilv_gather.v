@@ -1,6 +1,7 @@
 module pfd_ilv_gather (
     clk,
     rst_n,
+    flush,
     start,
     start_lane,
     start_buf,
@@ -42,6 +43,7 @@ module pfd_ilv_gather (
 
   input wire clk;
   input wire rst_n;
+  input wire flush;
   input wire start;
   input wire start_lane;
   input wire start_buf;
@@ -108,6 +110,16 @@ module pfd_ilv_gather (
   reg  [     BEAT_W-1:0] out_addr_q;
   reg  [ PFD_PAIR_W-1:0] out_data_q;
 
+  // flush copy of the gather
+  reg                    flush_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= flush;
+    end
+  end
+
   wire                   launch = !run_q && pend_q && !bank_hold[pend_bank_q];
   wire                   take = run_q && fwd_ready;
 
@@ -118,6 +130,20 @@ module pfd_ilv_gather (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      pend_q          <= 1'b0;
+      pend_lane_q     <= 1'b0;
+      pend_buf_q      <= 1'b0;
+      pend_bank_q     <= {BANK_W{1'b0}};
+      pend_mode_q     <= 1'b0;
+      run_q           <= 1'b0;
+      beat_q          <= {BEAT_W{1'b0}};
+      run_lane_q      <= 1'b0;
+      run_buf_q       <= 1'b0;
+      run_bank_q      <= {BANK_W{1'b0}};
+      run_mode_q      <= 1'b0;
+      run_invalid_q   <= 1'b0;
+      invalid_start_q <= 1'b0;
+    end else if (flush_q) begin
       pend_q          <= 1'b0;
       pend_lane_q     <= 1'b0;
       pend_buf_q      <= 1'b0;
@@ -197,6 +223,11 @@ module pfd_ilv_gather (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      g1_valid_q  <= 1'b0;
+      g2_valid_q  <= 1'b0;
+      g3_valid_q  <= 1'b0;
+      out_valid_q <= 1'b0;
+    end else if (flush_q) begin
       g1_valid_q  <= 1'b0;
       g2_valid_q  <= 1'b0;
       g3_valid_q  <= 1'b0;

@@ -1,6 +1,7 @@
 module pfd_ilv_lane (
     clk,
     rst_n,
+    flush,
     assign_valid,
     assign_user,
     assign_bank,
@@ -60,6 +61,7 @@ module pfd_ilv_lane (
 
   input wire clk;
   input wire rst_n;
+  input wire flush;
   input wire assign_valid;
   input wire [USER_W-1:0] assign_user;
   input wire [BANK_W-1:0] assign_bank;
@@ -136,6 +138,16 @@ module pfd_ilv_lane (
   reg [1:0] d3_select0_q;
   reg [1:0] d3_select1_q;
 
+  // flush copy of the lane
+  reg flush_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= flush;
+    end
+  end
+
   wire [OUT_COUNT_W-1:0] out_count;
   wire [2:0] in_flight = {2'd0, d1_valid_q} + {2'd0, d2_valid_q} + {2'd0, d3_valid_q};
   wire credit = {1'b0, out_count} + {2'd0, in_flight} < OUT_LIMIT;
@@ -157,6 +169,23 @@ module pfd_ilv_lane (
   integer i;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      for (i = 0; i < BUFFERS; i = i + 1) begin
+        state_q[i]    <= BUF_FREE;
+        buf_user_q[i] <= {USER_W{1'b0}};
+        buf_bank_q[i] <= {BANK_W{1'b0}};
+      end
+      buf_mode_q      <= {BUFFERS{1'b0}};
+      assign_ptr_q    <= 1'b0;
+      read_ptr_q      <= 1'b0;
+      run_q           <= 1'b0;
+      step_q          <= {STEP_W{1'b0}};
+      run_buf_q       <= 1'b0;
+      run_user_q      <= {USER_W{1'b0}};
+      run_bank_q      <= {BANK_W{1'b0}};
+      run_mode_q      <= 1'b0;
+      run_invalid_q   <= 1'b0;
+      invalid_start_q <= 1'b0;
+    end else if (flush_q) begin
       for (i = 0; i < BUFFERS; i = i + 1) begin
         state_q[i]    <= BUF_FREE;
         buf_user_q[i] <= {USER_W{1'b0}};
@@ -216,6 +245,10 @@ module pfd_ilv_lane (
   // stage 1: the inverse table returns the channel positions of the step
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      d1_valid_q <= 1'b0;
+      d2_valid_q <= 1'b0;
+      d3_valid_q <= 1'b0;
+    end else if (flush_q) begin
       d1_valid_q <= 1'b0;
       d2_valid_q <= 1'b0;
       d3_valid_q <= 1'b0;
@@ -296,6 +329,15 @@ module pfd_ilv_lane (
   wire [METRIC_W-1:0] metrics = d3_invalid_q ? {METRIC_W{1'b0}} : picked;
 
   wire [OUT_W-1:0] out_word;
+  wire out_valid;
+
+  // The flush empties the queue by popping it, one entry a cycle, so it must hold no more
+  // entries than the flush has cycles.
+  generate
+    if (OUT_DEPTH > PFD_FLUSH_CYCLES) begin : g_error_flush
+      pfd_ilv_lane_queue_longer_than_flush u_error ();
+    end
+  endgenerate
 
   // credits keep the queue from filling, so its ready is not needed
   /* verilator lint_off PINCONNECTEMPTY */
@@ -305,16 +347,17 @@ module pfd_ilv_lane (
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (d3_valid_q),
+      .in_valid (d3_valid_q && !flush_q),
       .in_ready (),
       .in_data  ({d3_mode_q, d3_user_q, d3_last_q, d3_first_q, metrics}),
-      .out_valid(dec_valid),
-      .out_ready(dec_ready),
+      .out_valid(out_valid),
+      .out_ready(dec_ready || flush_q),
       .out_data (out_word),
       .count    (out_count)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  assign dec_valid   = out_valid && !flush_q;
   assign dec_data    = out_word[0+:METRIC_W];
   assign dec_first   = out_word[METRIC_W];
   assign dec_last    = out_word[METRIC_W+1];

@@ -1,6 +1,7 @@
 module pfd_ilv_perm (
     clk,
     rst_n,
+    flush,
     ctl_perm_cfg_valid,
     ctl_perm_bank,
     ctl_perm_kind,
@@ -60,6 +61,7 @@ module pfd_ilv_perm (
 
   input wire clk;
   input wire rst_n;
+  input wire flush;
   input wire ctl_perm_cfg_valid;
   input wire [BANK_W-1:0] ctl_perm_bank;
   input wire ctl_perm_kind;
@@ -272,6 +274,16 @@ module pfd_ilv_perm (
     end
   end
 
+  // flush copy of the read streams; the banks, their flags, the load and the builder go on
+  reg flush_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= flush;
+    end
+  end
+
   // read streams: lane 0, lane 1, gather low, gather high
   reg  [        TURN_W-1:0] turn_q;
   wire [       STREAMS-1:0] stream_start;
@@ -327,6 +339,7 @@ module pfd_ilv_perm (
       pfd_ilv_stream u_stream (
           .clk        (clk),
           .rst_n      (rst_n),
+          .flush      (flush_q),
           .start      (stream_start[g]),
           .start_bank (stream_start_bank[g*BANK_W+:BANK_W]),
           .start_base (stream_start_base[g*ADDR_W+:ADDR_W]),
@@ -348,6 +361,15 @@ module pfd_ilv_perm (
   // turns rotate every cycle, so two streams never meet on one port
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      turn_q             <= {TURN_W{1'b0}};
+      stream_req_q       <= 1'b0;
+      stream_req_index_q <= {TURN_W{1'b0}};
+      stream_req_bank_q  <= {BANK_W{1'b0}};
+      stream_req_addr_q  <= {ADDR_W{1'b0}};
+      stream_ret_q       <= 1'b0;
+      stream_ret_index_q <= {TURN_W{1'b0}};
+      stream_ret_bank_q  <= {BANK_W{1'b0}};
+    end else if (flush_q) begin
       turn_q             <= {TURN_W{1'b0}};
       stream_req_q       <= 1'b0;
       stream_req_index_q <= {TURN_W{1'b0}};

@@ -1,6 +1,7 @@
 module pfd_ilv_soft (
     clk,
     rst_n,
+    flush,
     sv_valid,
     sv_step,
     sv_data,
@@ -20,6 +21,7 @@ module pfd_ilv_soft (
 
   input wire clk;
   input wire rst_n;
+  input wire flush;
   input wire sv_valid;
   input wire [STEP_W-1:0] sv_step;
   input wire [WORD_W-1:0] sv_data;
@@ -36,6 +38,10 @@ module pfd_ilv_soft (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      write_buf_q   <= 1'b0;
+      write_count_q <= {STEP_W{1'b0}};
+      read_buf_q    <= 1'b0;
+    end else if (flush) begin
       write_buf_q   <= 1'b0;
       write_count_q <= {STEP_W{1'b0}};
       read_buf_q    <= 1'b0;

@@ -1,6 +1,7 @@
 module pfd_ilv_stream (
     clk,
     rst_n,
+    flush,
     start,
     start_bank,
     start_base,
@@ -26,6 +27,7 @@ module pfd_ilv_stream (
 
   input wire clk;
   input wire rst_n;
+  input wire flush;
   input wire start;
   input wire [BANK_W-1:0] start_bank;
   input wire [ADDR_W-1:0] start_base;
@@ -64,6 +66,14 @@ module pfd_ilv_stream (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      bank_q    <= {BANK_W{1'b0}};
+      addr_q    <= {ADDR_W{1'b0}};
+      left_q    <= {ADDR_W{1'b0}};
+      pair_q    <= 1'b0;
+      slot_q    <= {SLOT_W{1'b0}};
+      count_q   <= 2'd0;
+      pending_q <= 1'b0;
+    end else if (flush) begin
       bank_q    <= {BANK_W{1'b0}};
       addr_q    <= {ADDR_W{1'b0}};
       left_q    <= {ADDR_W{1'b0}};
