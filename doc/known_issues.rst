@@ -40,8 +40,7 @@ Weaknesses
   concentrated on a few bins saturates, and every saturated output is counted in CNT_SAT.
 - ``pfd_dec`` is about 742,000 cells when synthesized alone, most of it in the add-compare-select
   units and the output trees of the 16 code-symbol a posteriori values, and its hard-decision
-  buffers sit in flops (96 words, under the 4,096-bit macro threshold). Synthesis warns that a read
-  of that 96-word array can pass its end, where simulation gives unknown values.
+  buffers sit in flops (96 words, under the 4,096-bit macro threshold).
 - The 16 symbol metrics of a 16-QAM detector output are formed in the branch-metric stage of
   ``pfd_dec`` from the two values ``MI`` and ``MQ`` that ``pfd_map`` writes, rather than in
   ``pfd_map``, so that the metric buffers keep their QPSK size.

@@ -42,6 +42,11 @@ module pfd_dec_hd (
   // 1,024 steps of up to 3 message bits
   localparam integer DEPTH = PFD_QPSK_STEPS * 3 / WORD_W;
   localparam integer ADDR_W = $clog2(DEPTH);
+  // each buffer is three rows of 32 words, one row per message bit of a 16-QAM step
+  localparam integer ROW_DEPTH = PFD_QPSK_STEPS / WORD_W;
+  localparam integer ROW_ADDR_W = $clog2(ROW_DEPTH);
+  localparam integer ROWS = DEPTH / ROW_DEPTH;
+  localparam integer ROW_W = ADDR_W - ROW_ADDR_W;
   localparam integer USER_W = 3;
   localparam integer BUFFERS = 2;
   localparam integer STATE_W = 2;
@@ -233,38 +238,63 @@ module pfd_dec_hd (
     end
   end
 
-  // buffers
-  wire [BUFFERS*WORD_W-1:0] buffer_rdata;
-  wire [       BUFFERS-1:0] buffer_perr;
-  reg                       rd_buffer_q;
+  // Buffers. A buffer is split into rows of a power-of-two depth, so that no read index can pass
+  // the end of its array. Row 3 does not exist, and a read of it returns row 2.
+  wire [BUFFERS*ROWS*WORD_W-1:0] row_rdata;
+  wire [     BUFFERS*ROWS-1:0] row_perr;
+  reg                          rd_buffer_q;
+  reg  [            ROW_W-1:0] rd_row_q;
 
   genvar index;
+  genvar row;
   generate
+    if (ROWS * ROW_DEPTH != DEPTH || ROWS > (1 << ROW_W)) begin : g_error_rows
+      pfd_dec_hd_rows_do_not_fit u_error ();
+    end
+
     for (index = 0; index < BUFFERS; index = index + 1) begin : g_buffer
       wire write = write_valid && (write_buffer == index);
       wire read = rd_en && (rd_buffer == index);
+      wire [ADDR_W-1:0] addr = write ? write_addr : rd_addr;
 
-      pfd_ram_sp #(
-          .DEPTH(DEPTH),
-          .WIDTH(WORD_W)
-      ) u_ram (
-          .clk  (clk),
-          .rst_n(rst_n),
-          .en   (write || read),
-          .we   (write),
-          .addr (write ? write_addr : rd_addr),
-          .wdata(write_data),
-          .rdata(buffer_rdata[index*WORD_W+:WORD_W]),
-          .perr (buffer_perr[index])
-      );
+      for (row = 0; row < ROWS; row = row + 1) begin : g_row
+        pfd_ram_sp #(
+            .DEPTH(ROW_DEPTH),
+            .WIDTH(WORD_W)
+        ) u_ram (
+            .clk  (clk),
+            .rst_n(rst_n),
+            .en   ((write || read) && addr[ADDR_W-1:ROW_ADDR_W] == row),
+            .we   (write),
+            .addr (addr[ROW_ADDR_W-1:0]),
+            .wdata(write_data),
+            .rdata(row_rdata[(index*ROWS+row)*WORD_W+:WORD_W]),
+            .perr (row_perr[index*ROWS+row])
+        );
+      end
     end
   endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_buffer_q <= 1'b0;
+      rd_row_q    <= {ROW_W{1'b0}};
     end else if (rd_en) begin
       rd_buffer_q <= rd_buffer;
+      rd_row_q    <= rd_addr[ADDR_W-1:ROW_ADDR_W];
+    end
+  end
+
+  wire [ROWS*WORD_W-1:0] read_rows = row_rdata[rd_buffer_q*ROWS*WORD_W+:ROWS*WORD_W];
+  reg  [     WORD_W-1:0] read_data;
+  integer                read_index;
+
+  always @* begin
+    read_data = read_rows[(ROWS-1)*WORD_W+:WORD_W];
+    for (read_index = 0; read_index < ROWS - 1; read_index = read_index + 1) begin
+      if (rd_row_q == read_index[ROW_W-1:0]) begin
+        read_data = read_rows[read_index*WORD_W+:WORD_W];
+      end
     end
   end
 
@@ -277,7 +307,7 @@ module pfd_dec_hd (
   assign send_buffer  = decision_buffer;
   assign send_user    = user_q[decision_buffer];
   assign send_mode    = mode_q[decision_buffer];
-  assign rd_data      = buffer_rdata[rd_buffer_q*WORD_W+:WORD_W];
-  assign perr         = |buffer_perr;
+  assign rd_data      = read_data;
+  assign perr         = |row_perr;
 
 endmodule
