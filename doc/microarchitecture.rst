@@ -637,6 +637,7 @@ feedback gather.
 ======================== ===== ============ =================================================
 signal                   dir   width        meaning
 ======================== ===== ============ =================================================
+sch_flush                in    1            flush (see "Flush")
 sch_assign_valid         in    1            pulse, a user's time pass is about to start
 sch_assign_user          in    3            user
 sch_assign_lane          in    1            its lane
@@ -667,6 +668,16 @@ places later on the same lane overwrites them, so ``pfd_sch`` gathers a decided 
 while any user may go on iterating. ``pfd_ilv`` holds a lane start while a gather that reads its
 buffer runs or waits, and it queues one gather request behind a running one.
 
+A flush clears the lanes with their metric-buffer states, the table streams of the lanes and of the
+gather, the gather with its waiting request, the write and read state of the soft-value buffers,
+and the lane, bank, mode and soft-value buffer recorded for each user. A lane that waited for a
+rebuild forgets its block. The permutation banks, their valid, kind and damage flags, the table
+load and the builder are not flushed, so a load, commit or rebuild goes on. The lanes, the gather
+and the table streams register ``sch_flush`` for themselves to keep the fan-out of each register
+low. A lane's output queue of eight entries is emptied by popping it, one entry per flush cycle.
+``ilv_assign_ready``, ``ilv_dec_valid`` and ``ilv_gather_valid`` are low while the registered
+flush is high.
+
 pfd_dec
 ~~~~~~~
 
@@ -676,6 +687,7 @@ hard-decision buffers, the two trellis tables and the ``m_axis_bits`` port.
 ======================== ===== ============ =================================================
 signal                   dir   width        meaning
 ======================== ===== ============ =================================================
+sch_flush                in    1            flush (see "Flush")
 dec_ext_valid            out   2            per lane, extrinsic values of one step
 dec_ext_step             out   20           per lane, step ``t``
 dec_ext_data             out   32           per lane, ``X[2t]`` and ``X[2t + 1]``, zero for
@@ -775,6 +787,18 @@ at once. A packet whose header word is valid is completed. ``dec_bits_idle`` ris
 packet in flight, if any, has left. A header word enters the output FIFO only after the previous
 packet's words have left it, so a dropped packet never has a word there, at the cost of one idle
 cycle between packets on ``m_axis_bits``.
+
+Each hard-decision buffer holds 96 words in three rows of 32 flop words, and word ``w`` sits in row
+``w / 32``. The rows keep every read index within its array.
+
+A flush clears both lanes: the step skid buffer (emptied by popping it), the window schedule and
+its stage copies, the valid pipeline of the output stage, the window word, the CRC check, and the
+states of the hard-decision buffers with their decision queue, so both buffers of each lane are
+free after it. The trellis tables with their predecessor build, and the bit packer with its release
+queue and output FIFO, are kept. ``pfd_sch`` raises ``sch_flush`` only while ``dec_bits_idle`` is
+high, so the packer has nothing to read then. Each lane and each pair of hard-decision buffers
+registers ``sch_flush`` for itself. ``ilv_dec_ready``, ``dec_ext_valid`` and ``dec_done_valid`` are
+low while the registered flush is high, and a release decision in that time is ignored.
 
 pfd_sch
 ~~~~~~~
