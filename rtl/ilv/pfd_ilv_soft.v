@@ -65,7 +65,7 @@ module pfd_ilv_soft (
   genvar c;
   generate
     for (g = 0; g < BUFFERS; g = g + 1) begin : g_buf
-      wire write = sv_valid && write_buf_q == g;
+      wire write = sv_valid && !flush && write_buf_q == g;
 
       for (c = 0; c < COPIES; c = c + 1) begin : g_copy
         wire read = rd_en[c] && rd_buf == g;
