@@ -1,6 +1,7 @@
 module pfd_ilv_soft (
     clk,
     rst_n,
+    flush,
     sv_valid,
     sv_step,
     sv_data,
@@ -20,6 +21,7 @@ module pfd_ilv_soft (
 
   input wire clk;
   input wire rst_n;
+  input wire flush;
   input wire sv_valid;
   input wire [STEP_W-1:0] sv_step;
   input wire [WORD_W-1:0] sv_data;
@@ -36,6 +38,10 @@ module pfd_ilv_soft (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      write_buf_q   <= 1'b0;
+      write_count_q <= {STEP_W{1'b0}};
+      read_buf_q    <= 1'b0;
+    end else if (flush) begin
       write_buf_q   <= 1'b0;
       write_count_q <= {STEP_W{1'b0}};
       read_buf_q    <= 1'b0;
@@ -59,7 +65,7 @@ module pfd_ilv_soft (
   genvar c;
   generate
     for (g = 0; g < BUFFERS; g = g + 1) begin : g_buf
-      wire write = sv_valid && write_buf_q == g;
+      wire write = sv_valid && !flush && write_buf_q == g;
 
       for (c = 0; c < COPIES; c = c + 1) begin : g_copy
         wire read = rd_en[c] && rd_buf == g;
