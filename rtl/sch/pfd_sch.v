@@ -417,9 +417,23 @@ module pfd_sch (
   wire [PFD_NU-1:0] fb;
   wire [USER_W-1:0] gather_user;
   wire buf_perr;
-  wire parity_event = est_perr || buf_perr || fft_perr || ic_perr || ilv_perr || dec_perr;
-  wire progress = sch_pass_valid || fft_fwd_valid || fft_inv_valid || ilv_gather_valid ||
-      (|dec_done_valid) || dec_bits_beat;
+  wire proc_clear;
+
+  // inputs of the processing path, masked from a watchdog expiry until the job retires
+  wire proc_open = !proc_clear;
+  wire fwd_valid = fft_fwd_valid && proc_open;
+  wire inv_valid = fft_inv_valid && proc_open;
+  wire out_valid = slv_out_valid && proc_open;
+  wire q0_valid = slv_q0_valid && proc_open;
+  wire y_valid = ic_y_valid && proc_open;
+  wire sh_valid = ic_sh_valid && proc_open;
+  wire [LANES-1:0] var_valid = map_var_valid & {LANES{proc_open}};
+  wire assign_ready = ilv_assign_ready && proc_open;
+  wire gather_valid = ilv_gather_valid && proc_open;
+  wire [LANES-1:0] done_valid = dec_done_valid & {LANES{proc_open}};
+  wire parity_event = (est_perr || buf_perr || fft_perr || ic_perr || ilv_perr || dec_perr) && proc_open;
+  wire progress = sch_pass_valid || fwd_valid || inv_valid || gather_valid || (|done_valid) ||
+      dec_bits_beat;
 
   pfd_sch_seq u_seq (
       .clk              (clk),
@@ -462,11 +476,11 @@ module pfd_sch (
       .sch_pass_eh      (sch_pass_eh),
       .sch_pass_s       (sch_pass_s),
       .sch_pass_sv      (sch_pass_sv),
-      .slv_out_valid    (slv_out_valid),
+      .slv_out_valid    (out_valid),
       .slv_out_clamps   (slv_out_clamps),
-      .slv_q0_valid     (slv_q0_valid),
+      .slv_q0_valid     (q0_valid),
       .slv_q0           (slv_q0),
-      .ic_sh_valid      (ic_sh_valid),
+      .ic_sh_valid      (sh_valid),
       .ic_sh            (ic_sh),
       .inv_stream_user  (inv_stream_user),
       .inv_hold         (inv_hold),
@@ -489,17 +503,17 @@ module pfd_sch (
       .sch_assign_lane  (sch_assign_lane),
       .sch_assign_bank  (sch_assign_bank),
       .sch_assign_mode  (sch_assign_mode),
-      .ilv_assign_ready (ilv_assign_ready),
-      .map_var_valid    (map_var_valid),
+      .ilv_assign_ready (assign_ready),
+      .map_var_valid    (var_valid),
       .map_var_user     (map_var_user),
       .map_var          (map_var),
       .map_sv_peak      (map_sv_peak),
       .sch_gather_start (sch_gather_start),
       .sch_gather_user  (sch_gather_user),
       .gather_user      (gather_user),
-      .ilv_gather_valid (ilv_gather_valid),
+      .ilv_gather_valid (gather_valid),
       .ilv_gather_last  (ilv_gather_last),
-      .dec_done_valid   (dec_done_valid),
+      .dec_done_valid   (done_valid),
       .dec_done_user    (dec_done_user),
       .dec_done_crc     (dec_done_crc),
       .sch_rel_valid    (sch_rel_valid),
@@ -510,6 +524,8 @@ module pfd_sch (
       .ctl_proc_timeout (ctl_proc_timeout),
       .progress         (progress),
       .sch_dec_drop     (sch_dec_drop),
+      .sch_flush        (sch_flush),
+      .proc_clear       (proc_clear),
       .busy_proc        (sch_busy_proc)
   );
 
@@ -517,9 +533,10 @@ module pfd_sch (
   pfd_sch_buf u_buf (
       .clk             (clk),
       .rst_n           (rst_n),
+      .clear           (proc_clear),
       .fwd_push        (sch_fwd_start),
       .fwd_push_stream (fwd_push_stream),
-      .fft_fwd_valid   (fft_fwd_valid),
+      .fft_fwd_valid   (fwd_valid),
       .fft_fwd_addr    (fft_fwd_addr),
       .fft_fwd_data    (fft_fwd_data),
       .fft_fwd_last    (fft_fwd_last),
@@ -541,7 +558,7 @@ module pfd_sch (
       .sch_pass_h      (sch_pass_h),
       .sch_pass_r      (sch_pass_r),
       .sch_pass_vbar   (sch_pass_vbar),
-      .ic_y_valid      (ic_y_valid),
+      .ic_y_valid      (y_valid),
       .ic_y_pos        (ic_y_pos),
       .ic_y_data       (ic_y_data),
       .inv_stream_user (inv_stream_user),
@@ -558,7 +575,7 @@ module pfd_sch (
       .sch_inv_data    (sch_inv_data),
       .sch_inv_last    (sch_inv_last),
       .sch_inv_sh      (sch_inv_sh),
-      .fft_inv_valid   (fft_inv_valid),
+      .fft_inv_valid   (inv_valid),
       .fft_inv_addr    (fft_inv_addr),
       .fft_inv_data    (fft_inv_data),
       .fft_inv_last    (fft_inv_last),
@@ -570,7 +587,7 @@ module pfd_sch (
       .sch_tz_q0       (sch_tz_q0),
       .sch_tz_sh       (sch_tz_sh),
       .sch_tz_last     (sch_tz_last),
-      .ilv_gather_valid(ilv_gather_valid),
+      .ilv_gather_valid(gather_valid),
       .ilv_gather_addr (ilv_gather_addr),
       .ilv_gather_data (ilv_gather_data),
       .gather_user     (gather_user),
@@ -585,8 +602,5 @@ module pfd_sch (
       sch_parity_err <= parity_event;
     end
   end
-
-  // flush of a job stopped by the processing watchdog
-  assign sch_flush = 1'b0;
 
 endmodule

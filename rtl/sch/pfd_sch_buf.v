@@ -1,6 +1,7 @@
 module pfd_sch_buf (
     clk,
     rst_n,
+    clear,
     fwd_push,
     fwd_push_stream,
     fft_fwd_valid,
@@ -70,6 +71,7 @@ module pfd_sch_buf (
 
   input wire clk;
   input wire rst_n;
+  input wire clear;
   input wire fwd_push;
   input wire [STREAM_W-1:0] fwd_push_stream;
   input wire fft_fwd_valid;
@@ -138,6 +140,7 @@ module pfd_sch_buf (
   pfd_sch_spectra u_spectra (
       .clk            (clk),
       .rst_n          (rst_n),
+      .clear          (clear),
       .fwd_push       (fwd_push),
       .fwd_push_stream(fwd_push_stream),
       .fft_fwd_valid  (fft_fwd_valid),
@@ -169,6 +172,7 @@ module pfd_sch_buf (
   pfd_sch_ybuf u_ybuf (
       .clk             (clk),
       .rst_n           (rst_n),
+      .clear           (clear),
       .ic_y_valid      (ic_y_valid),
       .ic_y_pos        (ic_y_pos),
       .ic_y_data       (ic_y_data),
@@ -195,6 +199,7 @@ module pfd_sch_buf (
   pfd_sch_soft u_soft (
       .clk             (clk),
       .rst_n           (rst_n),
+      .clear           (clear),
       .q0_bus          (q0_bus),
       .sh_bus          (sh_bus),
       .fb              (fb),

@@ -2,6 +2,7 @@ module pfd_sch_feed (
     clk,
     rst_n,
     head_desc,
+    clear,
     pass_start,
     job_end,
     next_running,
@@ -57,6 +58,7 @@ module pfd_sch_feed (
   input wire clk;
   input wire rst_n;
   input wire [PFD_DESC_W-1:0] head_desc;
+  input wire clear;
   input wire pass_start;
   input wire job_end;
   input wire [PFD_NU-1:0] next_running;
@@ -119,15 +121,15 @@ module pfd_sch_feed (
   reg [AGE_W-1:0] ctx_age_q;
   reg ctx_started_q;
   wire [USER_W-1:0] ctx_pick = lowest_user(ctx_left_q);
-  wire ctx_load = (ctx_state_q == C_LOAD);
+  wire ctx_load = (ctx_state_q == C_LOAD) && !clear;
   wire ctx_ready = ctx_started_q && (ctx_age_q >= CONTEXT_WAIT);
 
   // inverse feed and lane assignment in user order
   reg [PFD_NU-1:0] feed_left_q;
   reg [USER_W-1:0] stream_user_q;
   wire assigning = (feed_q == F_FIRST) || (feed_q == F_ASSIGN);
-  wire assign_take = assigning && ilv_assign_ready;
-  wire hold_release = (feed_q == F_HOLD) && inv_hold && ctx_ready && inv_last_ok;
+  wire assign_take = assigning && ilv_assign_ready && !clear;
+  wire hold_release = (feed_q == F_HOLD) && inv_hold && ctx_ready && inv_last_ok && !clear;
   wire [USER_W-1:0] feed_pick = lowest_user(feed_left_q);
   wire [USER_W-1:0] first_user = lowest_user(next_running);
 
@@ -149,7 +151,12 @@ module pfd_sch_feed (
       if (ctx_started_q && (ctx_age_q != {AGE_W{1'b1}})) begin
         ctx_age_q <= ctx_age_q + 1'b1;
       end
-      if (pass_start) begin
+      if (clear) begin
+        ctx_state_q   <= C_IDLE;
+        ctx_left_q    <= {PFD_NU{1'b0}};
+        ctx_age_q     <= {AGE_W{1'b0}};
+        ctx_started_q <= 1'b0;
+      end else if (pass_start) begin
         ctx_state_q   <= C_WAIT;
         ctx_left_q    <= next_running;
         ctx_age_q     <= {AGE_W{1'b0}};
@@ -193,7 +200,10 @@ module pfd_sch_feed (
       sch_assign_bank <= {BANK_W{1'b0}};
       sch_assign_mode <= 1'b0;
     end else begin
-      if (pass_start) begin
+      if (clear) begin
+        feed_q      <= F_IDLE;
+        feed_left_q <= {PFD_NU{1'b0}};
+      end else if (pass_start) begin
         feed_q          <= F_FIRST;
         feed_left_q     <= next_running & ~({{(PFD_NU - 1) {1'b0}}, 1'b1} << first_user);
         stream_user_q   <= first_user;
@@ -249,7 +259,7 @@ module pfd_sch_feed (
 
   assign inv_stream_user = stream_user_q;
   assign inv_hold_release = hold_release;
-  assign inv_read_start = (feed_q == F_START) && !inv_read_busy;
+  assign inv_read_start = (feed_q == F_START) && !inv_read_busy && !clear;
   assign inv_read_user = sch_assign_user;
   assign sch_assign_valid = assign_take;
   assign feed_done = (feed_q == F_DONE);

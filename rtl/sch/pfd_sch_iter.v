@@ -5,6 +5,7 @@ module pfd_sch_iter (
     job_begin,
     job_active,
     job_failed,
+    clear,
     pass_start,
     iteration,
     fft_fwd_idle,
@@ -65,6 +66,7 @@ module pfd_sch_iter (
   input wire job_begin;
   input wire job_active;
   input wire job_failed;
+  input wire clear;
   input wire pass_start;
   input wire [ITER_W-1:0] iteration;
   input wire fft_fwd_idle;
@@ -204,7 +206,7 @@ module pfd_sch_iter (
   wire gather_pop = ilv_gather_valid && ilv_gather_last;
 
   assign soft_user = queue_user_q[queue_fwd_q[0]];
-  assign soft_go = fft_fwd_idle && (queue_fwd_q != queue_count_q);
+  assign soft_go = fft_fwd_idle && (queue_fwd_q != queue_count_q) && !clear;
   assign soft_idle = (queue_fwd_q == queue_count_q);
 
   // iteration end
@@ -223,7 +225,6 @@ module pfd_sch_iter (
       if (pass_start) begin
         q0_seen_q <= 1'b0;
         sh_seen_q <= 1'b0;
-        pivots_q  <= {PIVOTS_W{1'b0}};
       end else begin
         if (slv_q0_valid) begin
           q0_q      <= slv_q0;
@@ -233,12 +234,20 @@ module pfd_sch_iter (
           sh_q      <= ic_sh;
           sh_seen_q <= 1'b1;
         end
-        if (slv_out_valid) begin
-          if ({1'b0, pivots_q} + {{(PIVOTS_W - 2) {1'b0}}, slv_out_clamps} > {1'b0, {PIVOTS_W{1'b1}}}) begin
-            pivots_q <= {PIVOTS_W{1'b1}};
-          end else begin
-            pivots_q <= pivots_q + {{(PIVOTS_W - 3) {1'b0}}, slv_out_clamps};
-          end
+      end
+      if (clear) begin
+        q0_seen_q <= 1'b0;
+        sh_seen_q <= 1'b0;
+      end
+
+      // a job flushed before its first pass reports no clamps
+      if (pass_start || job_begin) begin
+        pivots_q <= {PIVOTS_W{1'b0}};
+      end else if (slv_out_valid) begin
+        if ({1'b0, pivots_q} + {{(PIVOTS_W - 2) {1'b0}}, slv_out_clamps} > {1'b0, {PIVOTS_W{1'b1}}}) begin
+          pivots_q <= {PIVOTS_W{1'b1}};
+        end else begin
+          pivots_q <= pivots_q + {{(PIVOTS_W - 3) {1'b0}}, slv_out_clamps};
         end
       end
     end
@@ -353,6 +362,16 @@ module pfd_sch_iter (
         var_q[gather_pick*PFD_VAR_W+:PFD_VAR_W] <= var_new_q[gather_pick*PFD_VAR_W+:PFD_VAR_W];
         sv_q[gather_pick*SHIFT_W+:SHIFT_W] <= sv_new_q[gather_pick*SHIFT_W+:SHIFT_W];
       end
+
+      // flushed job
+      if (clear) begin
+        running_q   <= {PFD_NU{1'b0}};
+        decided_q   <= {PFD_NU{1'b0}};
+        continue_q  <= {PFD_NU{1'b0}};
+        var_ready_q <= {PFD_NU{1'b0}};
+        issued_q    <= {PFD_NU{1'b0}};
+        gathered_q  <= {PFD_NU{1'b0}};
+      end
     end
   end
 
@@ -370,8 +389,13 @@ module pfd_sch_iter (
       if (gather_go) begin
         queue_user_q[queue_count_q[0]^gather_pop] <= gather_pick;
       end
-      queue_count_q <= queue_count_q + {1'b0, gather_go} - {1'b0, gather_pop};
-      queue_fwd_q   <= queue_fwd_q + {1'b0, soft_go} - {1'b0, gather_pop};
+      if (clear) begin
+        queue_count_q <= 2'd0;
+        queue_fwd_q   <= 2'd0;
+      end else begin
+        queue_count_q <= queue_count_q + {1'b0, gather_go} - {1'b0, gather_pop};
+        queue_fwd_q   <= queue_fwd_q + {1'b0, soft_go} - {1'b0, gather_pop};
+      end
     end
   end
 

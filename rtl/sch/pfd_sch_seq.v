@@ -87,6 +87,8 @@ module pfd_sch_seq (
     ctl_proc_timeout,
     progress,
     sch_dec_drop,
+    sch_flush,
+    proc_clear,
     busy_proc
 );
 
@@ -109,6 +111,9 @@ module pfd_sch_seq (
   localparam integer TIMER_W = 32;
   localparam [ITER_W-1:0] FIRST_ITERATION = 1;
   localparam [STREAM_W-1:0] FIRST_VBAR_STREAM = PFD_NA[STREAM_W-1:0];
+  localparam integer FLUSH_W = 3;
+  localparam integer FLUSH_LAST_COUNT = PFD_FLUSH_CYCLES - 1;
+  localparam [FLUSH_W-1:0] FLUSH_LAST = FLUSH_LAST_COUNT[FLUSH_W-1:0];
 
   // job states
   localparam [2:0] P_IDLE = 3'd0;
@@ -116,6 +121,8 @@ module pfd_sch_seq (
   localparam [2:0] P_ITER = 3'd2;
   localparam [2:0] P_DRAIN = 3'd3;
   localparam [2:0] P_DONE = 3'd4;
+  localparam [2:0] P_HALT = 3'd5;
+  localparam [2:0] P_FLUSH = 3'd6;
 
   input wire clk;
   input wire rst_n;
@@ -205,6 +212,8 @@ module pfd_sch_seq (
   input wire [TIMER_W-1:0] ctl_proc_timeout;
   input wire progress;
   output reg sch_dec_drop;
+  output reg sch_flush;
+  output wire proc_clear;
   output wire busy_proc;
 
   function [1:0] lowest_ant;
@@ -232,6 +241,8 @@ module pfd_sch_seq (
   reg [CODE_W-1:0] fail_code_q;
   reg dropped_q;
   reg [1:0] drain_q;
+  reg clear_q;
+  reg [FLUSH_W-1:0] flush_count_q;
 
   // state of the users and of the inverse feed
   wire soft_go;
@@ -257,7 +268,7 @@ module pfd_sch_seq (
   // front transform, the job's antennas one after the other
   wire [1:0] front_ant = lowest_ant(front_left_q);
   wire [PFD_NA-1:0] front_bit = {{(PFD_NA - 1) {1'b0}}, 1'b1} << front_ant;
-  wire front_go = (proc_q == P_FRONT) && fft_fwd_idle && soft_idle;
+  wire front_go = (proc_q == P_FRONT) && fft_fwd_idle && soft_idle && !clear_q;
   wire front_end = front_go && (front_left_q == front_bit);
 
   // iteration end and the barrier before the next pass, a failed job ends with its iteration
@@ -266,6 +277,11 @@ module pfd_sch_seq (
   wire next_pass = iteration_end && any_continue && !fail_q;
   wire job_end = iteration_end && (!any_continue || fail_q);
   assign pass_start = front_end || next_pass;
+
+  // end of the job's pipeline, normally or by a flush
+  wire drain_finish = (proc_q == P_DRAIN) && (drain_q == 2'd3) && dec_bits_idle && !clear_q;
+  wire flush_start = (proc_q == P_HALT) && (drain_q == 2'd3) && dec_bits_idle;
+  wire flush_end = (proc_q == P_FLUSH) && (flush_count_q == FLUSH_LAST);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -285,26 +301,51 @@ module pfd_sch_seq (
           end
         end
         P_FRONT: begin
-          if (front_go) begin
-            front_left_q <= front_left_q & ~front_bit;
-          end
-          if (front_end) begin
-            proc_q <= P_ITER;
+          if (clear_q) begin
+            proc_q  <= P_HALT;
+            drain_q <= 2'd0;
+          end else begin
+            if (front_go) begin
+              front_left_q <= front_left_q & ~front_bit;
+            end
+            if (front_end) begin
+              proc_q <= P_ITER;
+            end
           end
         end
         P_ITER: begin
-          if (next_pass) begin
-            iteration_q <= iteration_q + 1'b1;
-          end
-          if (job_end) begin
-            proc_q  <= P_DRAIN;
+          if (clear_q) begin
+            proc_q  <= P_HALT;
             drain_q <= 2'd0;
+          end else begin
+            if (next_pass) begin
+              iteration_q <= iteration_q + 1'b1;
+            end
+            if (job_end) begin
+              proc_q  <= P_DRAIN;
+              drain_q <= 2'd0;
+            end
           end
         end
         P_DRAIN: begin
+          if (clear_q) begin
+            proc_q  <= P_HALT;
+            drain_q <= 2'd0;
+          end else if (drain_q != 2'd3) begin
+            drain_q <= drain_q + 1'b1;
+          end else if (dec_bits_idle) begin
+            proc_q <= P_DONE;
+          end
+        end
+        P_HALT: begin
           if (drain_q != 2'd3) begin
             drain_q <= drain_q + 1'b1;
           end else if (dec_bits_idle) begin
+            proc_q <= P_FLUSH;
+          end
+        end
+        P_FLUSH: begin
+          if (flush_end) begin
             proc_q <= P_DONE;
           end
         end
@@ -323,10 +364,13 @@ module pfd_sch_seq (
 
   // the sample slot is free once every antenna spectrum is written
   assign head_slot_release = (job_begin && !job_ok) ||
-      ((proc_q == P_ITER) && !slot_released_q && ((r_complete & job_ants) == job_ants));
+      ((proc_q == P_ITER) && !slot_released_q && ((r_complete & job_ants) == job_ants)) ||
+      (flush_end && !slot_released_q);
 
-  // processing watchdog, restarted by every sign of progress
-  wire processing = (proc_q == P_FRONT) || (proc_q == P_ITER) || (proc_q == P_DRAIN);
+  // processing watchdog, restarted by every sign of progress. It keeps counting after an abort or a
+  // parity error, so that a failed job that is also stuck is flushed.
+  wire running = (proc_q == P_FRONT) || (proc_q == P_ITER) || (proc_q == P_DRAIN);
+  wire processing = running && !clear_q;
   wire watchdog_expire;
 
   pfd_watchdog #(
@@ -368,6 +412,31 @@ module pfd_sch_seq (
     end
   end
 
+  // flush after an expiry. The registered expiry holds the job's pipeline in sch at its reset state
+  // and masks its inputs until the job retires, and sch_flush follows once no packet is pending.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q       <= 1'b0;
+      sch_flush     <= 1'b0;
+      flush_count_q <= {FLUSH_W{1'b0}};
+    end else begin
+      if (watchdog_expire && !drain_finish) begin
+        clear_q <= 1'b1;
+      end else if ((proc_q == P_DONE) && head_retired) begin
+        clear_q <= 1'b0;
+      end
+
+      if (flush_start) begin
+        sch_flush     <= 1'b1;
+        flush_count_q <= {FLUSH_W{1'b0}};
+      end else if (flush_end) begin
+        sch_flush <= 1'b0;
+      end else if (sch_flush) begin
+        flush_count_q <= flush_count_q + 1'b1;
+      end
+    end
+  end
+
   // pass configuration, stable during the pass
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -399,6 +468,7 @@ module pfd_sch_seq (
       .job_begin       (job_begin),
       .job_active      (proc_q != P_IDLE),
       .job_failed      (fail_q),
+      .clear           (clear_q),
       .pass_start      (pass_start),
       .iteration       (iteration_q),
       .fft_fwd_idle    (fft_fwd_idle),
@@ -447,6 +517,7 @@ module pfd_sch_seq (
       .clk             (clk),
       .rst_n           (rst_n),
       .head_desc       (head_desc),
+      .clear           (clear_q),
       .pass_start      (pass_start),
       .job_end         (job_end),
       .next_running    (next_running),
@@ -488,13 +559,16 @@ module pfd_sch_seq (
   assign pass_ants = job_ants;
   assign pass_fb = fb;
 
-  assign head_finish = (job_begin && !job_ok) || ((proc_q == P_DRAIN) && (drain_q == 2'd3) && dec_bits_idle);
-  assign finish_code = (proc_q != P_DRAIN) ? head_code : fail_q ? fail_code_q :
+  wire finish_run = (proc_q == P_DRAIN) || (proc_q == P_FLUSH);
+
+  assign head_finish = (job_begin && !job_ok) || drain_finish || flush_end;
+  assign finish_code = !finish_run ? head_code : fail_q ? fail_code_q :
       ((crc_ok & job_users) == job_users) ? CODE_OK : CODE_CRC;
-  assign finish_crc = (proc_q == P_DRAIN) ? crc_ok : {PFD_NU{1'b0}};
-  assign finish_iters = (proc_q == P_DRAIN) ? iters : {(PFD_NU * ITER_W) {1'b0}};
-  assign finish_pivots = (proc_q == P_DRAIN) ? pivots : {PIVOTS_W{1'b0}};
-  assign busy_proc = (proc_q == P_FRONT) || (proc_q == P_ITER) || (proc_q == P_DRAIN);
+  assign finish_crc = finish_run ? crc_ok : {PFD_NU{1'b0}};
+  assign finish_iters = finish_run ? iters : {(PFD_NU * ITER_W) {1'b0}};
+  assign finish_pivots = finish_run ? pivots : {PIVOTS_W{1'b0}};
+  assign proc_clear = clear_q;
+  assign busy_proc = running || (proc_q == P_HALT) || (proc_q == P_FLUSH);
 
   wire unused_head = head_valid;
 

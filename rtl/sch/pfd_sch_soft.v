@@ -1,6 +1,7 @@
 module pfd_sch_soft (
     clk,
     rst_n,
+    clear,
     q0_bus,
     sh_bus,
     fb,
@@ -31,6 +32,7 @@ module pfd_sch_soft (
 
   input wire clk;
   input wire rst_n;
+  input wire clear;
   input wire [PFD_Q0_BUS_W-1:0] q0_bus;
   input wire [PFD_SH_BUS_W-1:0] sh_bus;
   input wire [PFD_NU-1:0] fb;
@@ -105,9 +107,9 @@ module pfd_sch_soft (
       tz_addr_s1 <= {BEAT_W{1'b0}};
       tz_user_s1 <= {USER_W{1'b0}};
     end else begin
-      tz_s1      <= fft_inv_valid;
-      tz_read_s1 <= tz_read;
-      tz_last_s1 <= fft_inv_valid && fft_inv_last;
+      tz_s1      <= fft_inv_valid && !clear;
+      tz_read_s1 <= tz_read && !clear;
+      tz_last_s1 <= fft_inv_valid && fft_inv_last && !clear;
       if (fft_inv_valid) begin
         tz_addr_s1 <= fft_inv_addr;
         tz_user_s1 <= out_user;
@@ -132,8 +134,8 @@ module pfd_sch_soft (
       sch_tz_addr  <= {BEAT_W{1'b0}};
       sch_tz_user  <= {USER_W{1'b0}};
     end else begin
-      sch_tz_valid <= tz_s1;
-      sch_tz_last  <= tz_last_s1;
+      sch_tz_valid <= tz_s1 && !clear;
+      sch_tz_last  <= tz_last_s1 && !clear;
       if (tz_s1) begin
         sch_tz_addr <= tz_addr_s1;
         sch_tz_user <= tz_user_s1;

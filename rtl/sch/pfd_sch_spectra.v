@@ -1,6 +1,7 @@
 module pfd_sch_spectra (
     clk,
     rst_n,
+    clear,
     fwd_push,
     fwd_push_stream,
     fft_fwd_valid,
@@ -48,6 +49,7 @@ module pfd_sch_spectra (
 
   input wire clk;
   input wire rst_n;
+  input wire clear;
   input wire fwd_push;
   input wire [STREAM_W-1:0] fwd_push_stream;
   input wire fft_fwd_valid;
@@ -74,7 +76,8 @@ module pfd_sch_spectra (
   output reg [PFD_VBAR_BUS_W-1:0] sch_pass_vbar;
   output wire perr;
 
-  // forward engine destinations, one per started transform
+  // forward engine destinations, one per started transform. A flush pops one a cycle, and no
+  // transform is started while it lasts.
   wire fwd_queue_ready;
   wire fwd_queue_valid;
   wire [STREAM_W-1:0] fwd_stream;
@@ -90,7 +93,7 @@ module pfd_sch_spectra (
       .in_ready (fwd_queue_ready),
       .in_data  (fwd_push_stream),
       .out_valid(fwd_queue_valid),
-      .out_ready(fft_fwd_valid && fft_fwd_last),
+      .out_ready((fft_fwd_valid && fft_fwd_last) || clear),
       .out_data (fwd_stream),
       .count    (fwd_queue_count)
   );
@@ -121,6 +124,11 @@ module pfd_sch_spectra (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      pend_valid_q     <= 1'b0;
+      complete_q       <= {STREAMS{1'b0}};
+      written_stream_q <= {STREAM_W{1'b0}};
+      written_count_q  <= {(QUAD_ADDR_W + 1) {1'b0}};
+    end else if (clear) begin
       pend_valid_q     <= 1'b0;
       complete_q       <= {STREAMS{1'b0}};
       written_stream_q <= {STREAM_W{1'b0}};
@@ -170,7 +178,7 @@ module pfd_sch_spectra (
   end
 
   wire guard_ok = !new_word || ((needed & ~stream_ready) == {STREAMS{1'b0}});
-  wire pass_issue = pass_busy_q && !pass_gap_q && guard_ok;
+  wire pass_issue = pass_busy_q && !pass_gap_q && guard_ok && !clear;
   assign pass_word_read = pass_issue && new_word;
 
   always @(posedge clk or negedge rst_n) begin
@@ -182,6 +190,10 @@ module pfd_sch_spectra (
       pass_ants_q  <= {PFD_NA{1'b0}};
       pass_fb_q    <= {PFD_NU{1'b0}};
       pass_eslot_q <= 1'b0;
+    end else if (clear) begin
+      pass_busy_q <= 1'b0;
+      pass_gap_q  <= 1'b0;
+      pass_pos_q  <= {POS_W{1'b0}};
     end else begin
       if (pass_start) begin
         pass_busy_q  <= 1'b1;
@@ -239,7 +251,7 @@ module pfd_sch_spectra (
       pass_s1     <= 1'b0;
       pass_pos_s1 <= {POS_W{1'b0}};
     end else begin
-      pass_s1 <= pass_issue;
+      pass_s1 <= pass_issue && !clear;
       if (pass_issue) begin
         pass_pos_s1 <= pass_pos_q;
       end
@@ -275,7 +287,7 @@ module pfd_sch_spectra (
       sch_pass_first <= 1'b0;
       sch_pass_last  <= 1'b0;
     end else begin
-      sch_pass_valid <= pass_s1;
+      sch_pass_valid <= pass_s1 && !clear;
       if (pass_s1) begin
         sch_pass_pos   <= pass_pos_s1;
         sch_pass_first <= (pass_pos_s1 == {POS_W{1'b0}});

@@ -1,6 +1,7 @@
 module pfd_sch_ybuf (
     clk,
     rst_n,
+    clear,
     ic_y_valid,
     ic_y_pos,
     ic_y_data,
@@ -37,6 +38,7 @@ module pfd_sch_ybuf (
 
   input wire clk;
   input wire rst_n;
+  input wire clear;
   input wire ic_y_valid;
   input wire [POS_W-1:0] ic_y_pos;
   input wire [PFD_Y_BUS_W-1:0] ic_y_data;
@@ -94,7 +96,7 @@ module pfd_sch_ybuf (
   reg [USER_W-1:0] out_user_q[0:1];
 
   wire last_ok = (out_count_q == 2'd0) || ((out_count_q == 2'd1) && out_started_q);
-  wire read_issue = read_busy_q && ((read_addr_q != LAST_BEAT) || last_ok);
+  wire read_issue = read_busy_q && ((read_addr_q != LAST_BEAT) || last_ok) && !clear;
   wire [Y_WORD_W-1:0] y_rdata;
   wire y_perr;
 
@@ -117,6 +119,10 @@ module pfd_sch_ybuf (
       read_busy_q  <= 1'b0;
       read_addr_q  <= {BEAT_W{1'b0}};
       read_user_q  <= {USER_W{1'b0}};
+      read_s1      <= 1'b0;
+      read_last_s1 <= 1'b0;
+    end else if (clear) begin
+      read_busy_q  <= 1'b0;
       read_s1      <= 1'b0;
       read_last_s1 <= 1'b0;
     end else begin
@@ -144,6 +150,10 @@ module pfd_sch_ybuf (
       sch_inv_last  <= 1'b0;
       sch_inv_sh    <= {PFD_SHIFT_W{1'b0}};
       hold_q        <= 1'b0;
+    end else if (clear) begin
+      sch_inv_valid <= 1'b0;
+      sch_inv_last  <= 1'b0;
+      hold_q        <= 1'b0;
     end else begin
       sch_inv_valid <= stream_beat || read_s1 || inv_hold_release;
       sch_inv_last  <= send_last;
@@ -167,6 +177,9 @@ module pfd_sch_ybuf (
       out_started_q <= 1'b0;
       out_user_q[0] <= {USER_W{1'b0}};
       out_user_q[1] <= {USER_W{1'b0}};
+    end else if (clear) begin
+      out_count_q   <= 2'd0;
+      out_started_q <= 1'b0;
     end else begin
       if (out_pop) begin
         out_started_q <= 1'b0;
