@@ -35,7 +35,8 @@ module pfd_sch_checker (
     input logic       sch_busy_proc,
     input logic       sch_ctx_valid,
     input logic       sch_slot_release,
-    input logic       sch_bind_valid
+    input logic       sch_bind_valid,
+    input logic       proc_clear
 );
 
   int unsigned takes;
@@ -54,6 +55,18 @@ module pfd_sch_checker (
     if (!rst_n) begin
       takes <= 0;
       retires <= 0;
+      inv_beats <= 0;
+      outputs_pending <= 0;
+      waiting_first <= 0;
+      gathers <= 0;
+      soft_starts <= 0;
+      gathers_done <= 0;
+      next_pos <= '0;
+      pass_open <= 1'b0;
+    end else if (proc_clear) begin
+      // a flushed job leaves nothing in flight
+      takes <= takes + sch_job_take;
+      retires <= retires + sch_retire_valid;
       inv_beats <= 0;
       outputs_pending <= 0;
       waiting_first <= 0;
@@ -448,11 +461,11 @@ bind pfd_sch pfd_sch_checker u_sch_checker (
     .sch_fwd_src      (sch_fwd_src),
     .fft_fwd_idle     (fft_fwd_idle),
     .sch_gather_start (sch_gather_start),
-    .ilv_gather_valid (ilv_gather_valid),
+    .ilv_gather_valid (gather_valid),
     .ilv_gather_addr  (ilv_gather_addr),
     .ilv_gather_last  (ilv_gather_last),
     .sch_assign_valid (sch_assign_valid),
-    .ilv_assign_ready (ilv_assign_ready),
+    .ilv_assign_ready (assign_ready),
     .sch_pass_valid   (sch_pass_valid),
     .sch_pass_pos     (sch_pass_pos),
     .sch_pass_first   (sch_pass_first),
@@ -460,19 +473,20 @@ bind pfd_sch pfd_sch_checker u_sch_checker (
     .sch_inv_valid    (sch_inv_valid),
     .sch_inv_last     (sch_inv_last),
     .sch_inv_sh       (sch_inv_sh),
-    .fft_inv_valid    (fft_inv_valid),
+    .fft_inv_valid    (inv_valid),
     .fft_inv_addr     (fft_inv_addr),
     .fft_inv_last     (fft_inv_last),
     .sch_tz_valid     (sch_tz_valid),
     .sch_tz_last      (sch_tz_last),
-    .dec_done_valid   (dec_done_valid),
+    .dec_done_valid   (done_valid),
     .sch_rel_valid    (sch_rel_valid),
     .sch_rel_send     (sch_rel_send),
     .parity_event     (parity_event),
     .sch_busy_proc    (sch_busy_proc),
     .sch_ctx_valid    (sch_ctx_valid),
     .sch_slot_release (sch_slot_release),
-    .sch_bind_valid   (sch_bind_valid)
+    .sch_bind_valid   (sch_bind_valid),
+    .proc_clear       (proc_clear)
 );
 
 bind pfd_sch_spectra pfd_sch_spectra_checker u_spectra_checker (
@@ -766,6 +780,8 @@ module pfd_sch_spectra_env_checker (
     input logic [ 8:0] fft_fwd_addr,
     input logic        fft_fwd_last,
     input logic [ 3:0] fwd_stream,
+    input logic        fwd_queue_valid,
+    input logic        clear,
     input logic        pend_valid_q,
     input logic [ 3:0] pend_stream_q,
     input logic        pass_start,
@@ -784,6 +800,9 @@ module pfd_sch_spectra_env_checker (
   logic [3:0] latest_stream_q;
   logic [Streams-1:0] started;
 
+  // a flush drops the transform coming out and pops one waiting transform a cycle
+  wire clear_pop = clear && fwd_queue_valid;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       waiting <= '0;
@@ -792,22 +811,29 @@ module pfd_sch_spectra_env_checker (
       latest_stream_q <= '0;
       started <= '0;
     end else begin
-      waiting <= waiting + 3'(fwd_push) - 3'(fft_fwd_valid && !running);
-      if (fft_fwd_valid) begin
+      waiting <= waiting + 3'(fwd_push) - 3'(fft_fwd_valid && !running) - 3'(clear_pop && !running);
+      if (clear) begin
+        running   <= 1'b0;
+        next_beat <= '0;
+      end else if (fft_fwd_valid) begin
         running   <= fft_fwd_addr != 9'd511;
         next_beat <= fft_fwd_addr + 1'b1;
       end
       if (fwd_push) latest_stream_q <= fwd_push_stream;
-      if (fft_fwd_valid && fft_fwd_last) started[fwd_stream] <= 1'b0;
+      if ((fft_fwd_valid && fft_fwd_last) || clear_pop) started[fwd_stream] <= 1'b0;
       if (fwd_push) started[fwd_push_stream] <= 1'b1;
     end
   end
+
+  no_transform_in_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |-> !fwd_push && !fft_fwd_valid && !pass_start)
+  else $error("%m: forward transform, output beat or pass during a flush");
 
   wire [3:0] latest_stream = fwd_push ? fwd_push_stream : latest_stream_q;
   wire [Streams-1:0] start_reads = {pass_fb, pass_ants};
 
   fwd_beats_consecutive :
-  assert property (@(posedge clk) disable iff (!rst_n) running |-> fft_fwd_valid && fft_fwd_addr == next_beat)
+  assert property (@(posedge clk) disable iff (!rst_n) running && !clear |-> fft_fwd_valid && fft_fwd_addr == next_beat)
   else $error("%m: forward output paused or out of order within a transform");
 
   fwd_first_beat :
@@ -882,6 +908,8 @@ bind pfd_sch_spectra pfd_sch_spectra_env_checker u_spectra_env_checker (
     .fft_fwd_addr   (fft_fwd_addr),
     .fft_fwd_last   (fft_fwd_last),
     .fwd_stream     (fwd_stream),
+    .fwd_queue_valid(fwd_queue_valid),
+    .clear          (clear),
     .pend_valid_q   (pend_valid_q),
     .pend_stream_q  (pend_stream_q),
     .pass_start     (pass_start),
@@ -894,9 +922,145 @@ bind pfd_sch_spectra pfd_sch_spectra_env_checker u_spectra_env_checker (
 bind pfd_sch pfd_sch_seq_env_checker u_seq_env_checker (
     .clk           (clk),
     .rst_n         (rst_n),
-    .dec_done_valid(dec_done_valid),
+    .dec_done_valid(done_valid),
     .busy_proc     (sch_busy_proc),
-    .slv_q0_valid  (slv_q0_valid),
+    .slv_q0_valid  (q0_valid),
     .pass_start    (pass_start),
     .time_pass_take(u_buf.u_soft.tz_s1)
+);
+
+// flush of a job stopped by the processing watchdog
+module pfd_sch_flush_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       watchdog_expire,
+    input logic       proc_clear,
+    input logic       sch_flush,
+    input logic       dec_bits_idle,
+    input logic       retire_bound,
+    input logic       sch_retire_valid,
+    input logic [3:0] sch_retire_code,
+    input logic       sch_fwd_start,
+    input logic       pass_start,
+    input logic       sch_gather_start,
+    input logic       sch_assign_valid,
+    input logic       inv_read_start,
+    input logic       inv_hold_release,
+    input logic       sch_pass_valid,
+    input logic       sch_inv_valid,
+    input logic       sch_tz_valid,
+    input logic       sch_ctx_valid,
+    input logic [1:0] sch_rel_valid
+);
+
+  `include "pfd_defs.vh"
+
+  // expiry to retirement, not counting cycles with a packet pending or in flight
+  localparam int FlushBound = 16;
+
+  int unsigned run;
+  int unsigned elapsed;
+  int unsigned retired;
+  logic clear_q;
+  logic flushed;
+
+  wire clear_rise = proc_clear && !clear_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run <= 0;
+      elapsed <= 0;
+      retired <= 0;
+      clear_q <= 1'b0;
+      flushed <= 1'b0;
+    end else begin
+      clear_q <= proc_clear;
+      run <= sch_flush ? run + 1 : 0;
+      if (clear_rise) begin
+        elapsed <= 2;
+        retired <= 0;
+        flushed <= 1'b0;
+      end else if (proc_clear) begin
+        elapsed <= elapsed + int'(dec_bits_idle);
+        retired <= retired + int'(retire_bound);
+        if (sch_flush) flushed <= 1'b1;
+      end
+    end
+  end
+
+  flush_length :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_flush |-> run < PFD_FLUSH_CYCLES)
+  else $error("%m: sch_flush high for more than %0d cycles", PFD_FLUSH_CYCLES);
+
+  flush_not_cut :
+  assert property (@(posedge clk) disable iff (!rst_n) !sch_flush && run != 0 |-> run == PFD_FLUSH_CYCLES)
+  else $error("%m: sch_flush high for %0d cycles", run);
+
+  flush_only_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_flush && run == 0 |-> dec_bits_idle && $past(dec_bits_idle))
+  else $error("%m: sch_flush raised with a packet pending or in flight");
+
+  flush_only_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_flush |-> proc_clear && !clear_rise)
+  else $error("%m: sch_flush without a watchdog expiry");
+
+  clear_follows_expiry :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_rise |-> $past(watchdog_expire))
+  else $error("%m: processing state cleared without a watchdog expiry");
+
+  // one retirement per flushed job, after its flush and within the bound
+  retire_once :
+  assert property (@(posedge clk) disable iff (!rst_n) proc_clear && retire_bound |-> retired == 0 && flushed && !sch_flush)
+  else $error("%m: flushed job retired twice or before its flush ended");
+
+  retired_before_release :
+  assert property (@(posedge clk) disable iff (!rst_n) !proc_clear && clear_q |-> retired == 1)
+  else $error("%m: flushed job left with %0d retirements", retired);
+
+  retire_failed :
+  assert property (@(posedge clk) disable iff (!rst_n) proc_clear && retire_bound |=>
+      sch_retire_valid && (sch_retire_code == 4'(PFD_ST_ABORTED) || sch_retire_code == 4'(PFD_ST_WATCHDOG) ||
+      sch_retire_code == 4'(PFD_ST_PARITY)))
+  else $error("%m: flushed job retired with code %0d", sch_retire_code);
+
+  retire_bound_held :
+  assert property (@(posedge clk) disable iff (!rst_n) proc_clear && retired == 0 |-> elapsed <= FlushBound)
+  else $error("%m: flushed job not retired %0d cycles after the expiry", FlushBound);
+
+  // no request of the flushed job after the expiry, and no beat once the pipeline registers are clear
+  no_request_after_expiry :
+  assert property (@(posedge clk) disable iff (!rst_n) proc_clear |->
+      !sch_fwd_start && !pass_start && !sch_gather_start && !sch_assign_valid && !inv_read_start && !inv_hold_release)
+  else $error("%m: request of the flushed job after the expiry");
+
+  no_beat_after_expiry :
+  assert property (@(posedge clk) disable iff (!rst_n) proc_clear && clear_q |->
+      !sch_pass_valid && !sch_inv_valid && !sch_tz_valid && !sch_ctx_valid && sch_rel_valid == 2'b00)
+  else $error("%m: beat of the flushed job after the expiry");
+
+  job_flushed : cover property (@(posedge clk) disable iff (!rst_n) proc_clear && retire_bound);
+
+endmodule
+
+bind pfd_sch pfd_sch_flush_checker u_flush_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .watchdog_expire (u_seq.watchdog_expire),
+    .proc_clear      (proc_clear),
+    .sch_flush       (sch_flush),
+    .dec_bits_idle   (dec_bits_idle),
+    .retire_bound    (u_jobs.retire_bound),
+    .sch_retire_valid(sch_retire_valid),
+    .sch_retire_code (sch_retire_code),
+    .sch_fwd_start   (sch_fwd_start),
+    .pass_start      (pass_start),
+    .sch_gather_start(sch_gather_start),
+    .sch_assign_valid(sch_assign_valid),
+    .inv_read_start  (inv_read_start),
+    .inv_hold_release(inv_hold_release),
+    .sch_pass_valid  (sch_pass_valid),
+    .sch_inv_valid   (sch_inv_valid),
+    .sch_tz_valid    (sch_tz_valid),
+    .sch_ctx_valid   (sch_ctx_valid),
+    .sch_rel_valid   (sch_rel_valid)
 );

@@ -199,6 +199,10 @@ module pfd_sch_seq_fv (
   logic [LANES*PFD_BITS_W-1:0] mutant_sch_rel_header;
   logic original_sch_dec_drop;
   logic mutant_sch_dec_drop;
+  logic original_sch_flush;
+  logic mutant_sch_flush;
+  logic original_proc_clear;
+  logic mutant_proc_clear;
   logic original_busy_proc;
   logic mutant_busy_proc;
 
@@ -291,6 +295,8 @@ module pfd_sch_seq_fv (
       .sch_rel_send(original_sch_rel_send),
       .sch_rel_header(original_sch_rel_header),
       .sch_dec_drop(original_sch_dec_drop),
+      .sch_flush(original_sch_flush),
+      .proc_clear(original_proc_clear),
       .busy_proc(original_busy_proc)
   );
 
@@ -383,6 +389,8 @@ module pfd_sch_seq_fv (
       .sch_rel_send(mutant_sch_rel_send),
       .sch_rel_header(mutant_sch_rel_header),
       .sch_dec_drop(mutant_sch_dec_drop),
+      .sch_flush(mutant_sch_flush),
+      .proc_clear(mutant_proc_clear),
       .busy_proc(mutant_busy_proc)
   );
 
@@ -441,6 +449,9 @@ module pfd_sch_seq_fv (
       assert (u_original.u_watchdog.count_q == u_mutant.u_watchdog.count_q);
       assert (u_original.u_watchdog.limit_q == u_mutant.u_watchdog.limit_q);
       assert (u_original.drain_q == u_mutant.drain_q);
+      assert (u_original.clear_q == u_mutant.clear_q);
+      assert (u_original.sch_flush == u_mutant.sch_flush);
+      assert (u_original.flush_count_q == u_mutant.flush_count_q);
       assert (u_original.u_iter.sch_rel_valid == u_mutant.u_iter.sch_rel_valid);
       assert (u_original.u_iter.sch_rel_send == u_mutant.u_iter.sch_rel_send);
       assert (u_original.u_iter.sch_rel_header == u_mutant.u_iter.sch_rel_header);
@@ -555,6 +566,8 @@ module pfd_sch_seq_fv (
     assert (original_sch_rel_send == mutant_sch_rel_send);
     assert (original_sch_rel_header == mutant_sch_rel_header);
     assert (original_sch_dec_drop == mutant_sch_dec_drop);
+    assert (original_sch_flush == mutant_sch_flush);
+    assert (original_proc_clear == mutant_proc_clear);
     assert (original_busy_proc == mutant_busy_proc);
   end
 

@@ -1,6 +1,7 @@
 module pfd_sch_spectra_fv (
     input logic         clk,
     input logic         rst_n,
+    input logic         clear,
     input logic         fwd_push,
     input logic [  3:0] fwd_push_stream,
     input logic         fft_fwd_valid,
@@ -58,6 +59,7 @@ module pfd_sch_spectra_fv (
   pfd_sch_spectra u_original (
       .clk            (clk),
       .rst_n          (rst_n),
+      .clear          (clear),
       .fwd_push       (fwd_push),
       .fwd_push_stream(fwd_push_stream),
       .fft_fwd_valid  (fft_fwd_valid),
@@ -88,6 +90,7 @@ module pfd_sch_spectra_fv (
   pfd_sch_spectra_mutant u_mutant (
       .clk            (clk),
       .rst_n          (rst_n),
+      .clear          (clear),
       .fwd_push       (fwd_push),
       .fwd_push_stream(fwd_push_stream),
       .fft_fwd_valid  (fft_fwd_valid),
@@ -125,6 +128,9 @@ module pfd_sch_spectra_fv (
   logic [3:0] pass_latest_q;
 
   wire [3:0] latest_stream = fwd_push ? fwd_push_stream : latest_stream_q;
+
+  // a flush drops the transform coming out and pops one waiting transform a cycle
+  wire clear_pop = clear && u_original.fwd_queue_valid;
   wire [Streams-1:0] start_reads = {pass_fb, pass_ants};
 
   always @(posedge clk or negedge rst_n) begin
@@ -137,8 +143,11 @@ module pfd_sch_spectra_fv (
       started_q       <= '0;
       pass_latest_q   <= '0;
     end else begin
-      waiting_q <= waiting_q + 3'(fwd_push) - 3'(fft_fwd_valid && !running_q);
-      if (fft_fwd_valid) begin
+      waiting_q <= waiting_q + 3'(fwd_push) - 3'(fft_fwd_valid && !running_q) - 3'(clear_pop && !running_q);
+      if (clear) begin
+        running_q   <= 1'b0;
+        next_beat_q <= '0;
+      end else if (fft_fwd_valid) begin
         running_q   <= fft_fwd_addr != LastBeat;
         next_beat_q <= fft_fwd_addr + 1'b1;
       end
@@ -149,7 +158,7 @@ module pfd_sch_spectra_fv (
         pass_reads_q  <= {pass_fb, pass_ants};
         pass_latest_q <= latest_stream;
       end
-      if (fft_fwd_valid && fft_fwd_last) begin
+      if ((fft_fwd_valid && fft_fwd_last) || clear_pop) begin
         started_q[u_original.fwd_stream] <= 1'b0;
       end
       if (fwd_push) begin
@@ -164,8 +173,13 @@ module pfd_sch_spectra_fv (
       assume (!rst_n);
     end
     if (rst_n) begin
+      // nothing is started or comes out during a flush
+      if (clear) begin
+        assume (!fwd_push && !fft_fwd_valid && !pass_start);
+      end
+
       // a transform leaves as 512 consecutive beats, for a transform that was started
-      if (running_q) begin
+      if (running_q && !clear) begin
         assume (fft_fwd_valid && fft_fwd_addr == next_beat_q);
       end else if (fft_fwd_valid) begin
         assume (fft_fwd_addr == '0 && waiting_q != '0);
