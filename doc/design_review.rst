@@ -85,10 +85,12 @@ AW-2    medium   An abort in the cycle J3 is taken sends its    The stop comes i
                  stop before J3 is announced, so no job is      sch_bind_valid.
                  stopped and J3 waits for blocks that never
                  come.
-AW-3    medium   A control upset leaves a lane that never       Not fixed: no unit can be flushed. The        not covered (known issue)
-                 reports a block. The watchdog expires, but the interface states that only reset recovers
-                 job waits for its iteration's decodes and      such a hang.
-                 never retires.
+AW-3    medium   A control upset leaves a lane that never       The expiry flushes the job. pfd_sch masks     top-flush-forward,
+                 reports a block. The watchdog expires, but the its inputs, waits for the packet in flight,   top-flush-decoder,
+                 job waits for its iteration's decodes and      raises sch_flush for 8 cycles, which returns  top-flush-inverse,
+                 never retires.                                 the processing units to their reset state,    top-flush-gather,
+                                                                and retires the job. The watchdog also runs   top-flush-abort,
+                                                                after an abort or a parity error.             top-flush-push
 AW-4    medium   J1's estimates never come and J2's antenna     fft_rx_beat has one bit per sample slot, and  top-timeout-sim
                  beats restart J1's input watchdog, which then  pfd_sch counts only the beats of the watched
                  never expires.                                 job.

@@ -303,19 +303,31 @@ to 4 cycles after the port takes it. When the counter reaches TIMEOUT, the job's
 as for an abort and the job retires TIMEOUT. A job may become the oldest right after the blocks of
 the job ahead of it have ended, so TIMEOUT must exceed the block period.
 
-The processing watchdog runs while WATCHDOG is not zero and a job is processed. Its counter
-restarts when the job's processing begins and in every cycle in which the job makes progress:
-a frequency pass position, an output beat of the forward or the inverse transform, a gather beat,
-a decoded block, or a word taken on ``m_axis_bits``. When the counter reaches WATCHDOG, the job
-fails with WATCHDOG and stops as an aborted job does. A job stalled by ``m_axis_bits`` therefore
-retires once its packet in flight has been taken. In normal operation progress pauses for up to
-the rebuild of a permutation bank (4,356 cycles) and about 1,200 cycles at the end of a user's
-decode, so WATCHDOG should not be set below 8,192.
+The processing watchdog runs while WATCHDOG is not zero and a job is processed, and it goes on
+running after the job has failed by an abort or a parity error. Its counter restarts when the
+job's processing begins and in every cycle in which the job makes progress: a frequency pass
+position, an output beat of the forward or the inverse transform, a gather beat, a decoded block,
+or a word taken on ``m_axis_bits``. When the counter reaches WATCHDOG, the job is flushed, and it
+fails with WATCHDOG unless it has failed before. In normal operation progress pauses for up to the
+rebuild of a permutation bank (4,356 cycles) and about 1,200 cycles at the end of a user's decode,
+so WATCHDOG should not be set below 8,192.
 
 Each watchdog expires in the cycle in which its counter, counting from zero at its restart, equals
 its limit. A change of TIMEOUT or WATCHDOG restarts that counter, and while a limit is zero its
-counter stays at zero. The processing watchdog stops a job only through the job's own pipeline: a
-job whose decoder never reports a block does not retire, and only reset recovers the block then.
+counter stays at zero.
+
+A flush ends the job wherever its pipeline stands, so a job that is stuck (for example behind a
+decoder that never reports a block) is recovered without a reset. No packet of the job starts
+later than 8 cycles after its first failure, as stated under Bit packets, and a packet already on
+``m_axis_bits`` is completed. Once it has left, every transform, pass, gather and decode of the job is abandoned,
+its sample and estimate slots are released and it retires. The job retires (``c_retire`` of
+status word 3) no later than 16 cycles after the expiry, or 16 cycles after the last word of the
+packet in flight is taken, whichever is later. Its CRC and iteration fields hold the decisions
+made before the expiry, and its pivot field the clamps of its last frequency pass, or zero when it
+had none. The permutation banks, the trellis tables and the blocks received for later jobs are
+kept. The processing of the next job begins after the flushed job has retired, and that job is
+decoded exactly as after a job that ended normally, within the same cycle targets. The outcome of requests that arrive during
+a flush is given under Ordering.
 
 A job's status is its first failure. An abort or a timeout of a job that is still receiving
 decides its status at once, whatever its ports have seen. Otherwise its reception ends MALFORMED
@@ -386,6 +398,12 @@ abort of every queued job that processing    each aborted job retires ABORTED, i
 has not taken, with the queue full and       leaves in push order once ``m_axis_status``
 ``m_axis_status`` stalled                    takes records again, and a job pushed afterwards
                                              is processed and retires in push order
+watchdog expiry of a job that has failed by  the job is flushed and keeps its first status
+an abort or a parity error
+ABORT naming a job that is being flushed     no effect, the job retires with its status
+ABORT of other jobs, a push, any register    served as at any other time
+access or a start beat on an input port
+during a flush
 IRQ_STATUS write of 1 in the cycle the bit's the bit stays set
 event occurs
 CYCLES_MAX write in the cycle a record       the register is cleared and then takes that

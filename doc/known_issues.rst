@@ -71,5 +71,11 @@ Weaknesses
   taken, but ``ctl_job_valid`` is low for the few cycles in which ``pfd_ctl`` steps over aborted
   queue entries. A start beat that arrives then at a port with no job is discarded with its block.
   No test places a start beat in those cycles.
+- A job flushed by the processing watchdog retires only after its packet in flight has left on
+  ``m_axis_bits``, because a started packet must end with ``tlast``. While ``m_axis_bits`` stays
+  stalled, the job does not retire and the next job waits.
+- The flush sequence of ``pfd_sch`` (its length, its start only while ``dec_bits_idle`` is high,
+  one retirement per flushed job within 16 cycles of the expiry, and no request after the expiry)
+  is checked by assertions of the ``pfd_sch`` checker in simulation only. No proof covers it.
 - The mutant table holds 29 rows, because the line of M12 (``pfd_ilv_build``) is gone with the
   new permutation banks. No row has been drawn to replace it.

@@ -785,7 +785,7 @@ retirement. It drives the ``sch_*`` signals above and takes the estimates port.
 
 ``pfd_sch_estfrm`` is the estimates framer with the two estimate slots, and ``pfd_sch_jobs`` takes
 jobs, announces them and retires them in order. ``pfd_sch_seq`` sequences the head job through its
-front transform, passes and iterations. Under it, ``pfd_sch_iter`` keeps the users' state across
+front transform, passes and iterations, and through a flush after a watchdog expiry. Under it, ``pfd_sch_iter`` keeps the users' state across
 iterations, decides releases and hands out the feedback gathers, and ``pfd_sch_feed`` loads the time
 pass contexts, assigns the users to the decoder lanes and feeds the inverse engine. ``pfd_sch_buf``
 holds the block buffers, one module each with its writer and readers: ``pfd_sch_spectra`` for ``R``
@@ -820,6 +820,8 @@ sch_job_waiting          out   1              ``ctl_job_valid`` of the previous 
 sch_rx_stop              out   1              pulse, stop a job's reception in pfd_fft
 sch_rx_stop_slot         out   1              its sample slot
 sch_dec_drop             out   1              pulse, drop the packets not yet started
+sch_flush                out   1              high for ``PFD_FLUSH_CYCLES`` cycles, flush the
+                                              processing units after a watchdog expiry
 fft_perr                 in    1              parity error in pfd_fft
 ic_perr                  in    1              parity error in pfd_ic
 ilv_perr                 in    1              parity error in pfd_ilv
@@ -942,7 +944,7 @@ cycles after the last decision and ``dec_bits_idle`` is high, and retires with O
 active user failed, without waiting for gathers in vain.
 
 Failures
-""
+""""""""
 
 A job being processed fails on a parity error, an abort that names it, or the expiry of the
 processing watchdog, and the first of them sets its code (PARITY, ABORTED or WATCHDOG). The failure
@@ -951,16 +953,47 @@ of the decision path. From the cycle after that, every decision releases its use
 ``sch_rel_send`` low, no gather is handed out and no further pass starts, and ``sch_dec_drop`` pulses
 once. A decision made up to the cycle of the record may still release a packet, but it leaves on
 ``sch_rel_*`` before the drop pulse, which drops that packet too unless its header word is already
-valid. A
-job that fails before its first pass runs its first iteration. Gathers already handed out, the
-users' decodes and the inverse transforms of the iteration go on as for a clean job, so the lanes and
-the engines drain as usual, and the job retires as a job with no user going on does. The next job is
-not affected.
+valid. After a parity error or an abort, a job that fails before its first pass runs its first
+iteration. Gathers already handed out, the users' decodes and the inverse transforms of the
+iteration go on as for a clean job, so the lanes and the engines drain as usual, and the job retires
+as a job with no user going on does. The next job is not affected.
 
 The processing watchdog counts cycles without progress while a job is processed and
 ``ctl_proc_timeout`` is not zero. It restarts when the job leaves the head of the ring for
 processing, when ``ctl_proc_timeout`` changes, and in every cycle with a pass position issued, ``fft_fwd_valid``, ``fft_inv_valid``,
-``ilv_gather_valid``, ``dec_done_valid`` or ``dec_bits_beat``.
+``ilv_gather_valid``, ``dec_done_valid`` or ``dec_bits_beat``. It keeps counting after a parity
+error or an abort, so a failed job whose pipeline is stuck is flushed as well. An expiry in the
+cycle in which the job leaves its drain does not flush it.
+
+The expiry is registered in ``proc_clear``, which stays high until the cycle after the job's
+``sch_retire_valid``. While it is high, ``pfd_sch`` masks every valid and ready input of the
+processing path and every ``perr``, starts no transform, pass, gather, lane assignment, context or
+inverse read, and holds the control registers of ``pfd_sch_iter``, ``pfd_sch_feed``,
+``pfd_sch_spectra``, ``pfd_sch_ybuf`` and ``pfd_sch_soft`` at their reset values. The forward
+destination queue of ``pfd_sch_spectra`` is emptied by popping one entry a cycle. The users' CRC
+results and iterations and the pivot count are kept for the record, and so are the buffer contents.
+The sequencer then steps through the flush as below.
+
+========== =========================================================================================
+cycle      step
+========== =========================================================================================
+E          the watchdog counter reaches ``ctl_proc_timeout``
+E + 1      failure recorded (WATCHDOG unless the job failed before), ``proc_clear`` high
+E + 2      ``sch_dec_drop`` when the expiry is the first failure, the sequencer halts
+E + 5      ``dec_bits_idle`` is looked at from this cycle on until it is high
+F          first of the ``PFD_FLUSH_CYCLES`` cycles of ``sch_flush``, the cycle after ``dec_bits_idle``
+           was seen high
+F + 7      last cycle of ``sch_flush``, the job finishes with its code and its sample slot is released
+           if it is still held
+F + 8      the estimate slot is freed and the job leaves the ring
+F + 9      ``sch_retire_valid``
+F + 10     ``proc_clear`` low, the next job may begin
+========== =========================================================================================
+
+With ``dec_bits_idle`` high throughout, ``F`` is ``E + 6`` and the job retires at ``E + 15``. The
+units' registered copies of ``sch_flush`` are high from ``F + 1`` to ``F + 8``, so a late ``perr``
+falls inside ``proc_clear``, and the next job's first forward start comes at ``F + 11`` at the
+earliest.
 
 An abort matches the jobs in the ring, and the job taken in the same cycle unless it is INVALID,
 by tag or all of them. A job that ``pfd_fft`` has not reported gets ``sch_rx_stop`` for its sample
