@@ -73,3 +73,9 @@ Weaknesses
 - ``pfd_ic`` has no unit testbench, so its flush is exercised only by the top-level flush tests.
   The unit tests of ``pfd_fft``, ``pfd_slv`` and ``pfd_map`` each flush in mid-traffic and compare
   the work that follows with the model.
+- A job flushed by the processing watchdog retires only after its packet in flight has left on
+  ``m_axis_bits``, because a started packet must end with ``tlast``. While ``m_axis_bits`` stays
+  stalled, the job does not retire and the next job waits.
+- The flush sequence of ``pfd_sch`` (its length, its start only while ``dec_bits_idle`` is high,
+  one retirement per flushed job within 16 cycles of the expiry, and no request after the expiry)
+  is checked by assertions of the ``pfd_sch`` checker in simulation only. No proof covers it.
