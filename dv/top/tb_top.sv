@@ -350,6 +350,7 @@ module tb_top;
   // the job's last input beat, taken on a port it binds before its retirement and any abort
   int job_last_beat[MaxJobs];
   int abort_cycle[MaxJobs];
+  int abort_answer[MaxJobs];
 
   // the job's sch_retire_valid pulse and sch_retire_cycles, and the jobs taken in order
   int job_retire_cycle[MaxJobs];
@@ -723,6 +724,9 @@ module tb_top;
 
   bit axil_busy = 1'b0;
 
+  // cycle of the last write response, labelled as the header and beat monitors label a handshake
+  int axil_write_answer = -1;
+
   task automatic axil_acquire();
     while (axil_busy) @(negedge clk);
     axil_busy = 1'b1;
@@ -747,6 +751,7 @@ module tb_top;
       if (s_axi_bvalid && s_axi_bready) begin
         response_done = 1'b1;
         response = s_axi_bresp;
+        axil_write_answer = cycle;
       end
       @(negedge clk);
       if (address_done) s_axi_awvalid = 1'b0;
@@ -1400,6 +1405,7 @@ module tb_top;
     repeat (8000) @(negedge clk);
 `endif
     write_expect(AddrAbort, 32'(job_tag[job] & 8'hff), 4'hf, RespOkay);
+    abort_answer[job] = axil_write_answer;
     $display("%0d: job tag %02x aborted", cycle, job_tag[job]);
   endtask
 
@@ -1492,6 +1498,7 @@ module tb_top;
       status_first_valid[job] = -1;
       job_last_beat[job] = -1;
       abort_cycle[job] = -1;
+      abort_answer[job] = -1;
       job_retire_cycle[job] = -1;
       job_retire_value[job] = 0;
       job_skipped[job] = 1'b0;
@@ -1510,6 +1517,7 @@ module tb_top;
   endtask
 
   `include "tb_top_ctl.sv"
+  `include "tb_top_flush.sv"
 
   initial begin
     if (!$value$plusargs("vectors=%s", vector_dir)) $fatal(1, "no +vectors=DIR");

@@ -22,6 +22,7 @@
   localparam logic [6:0] CtlIrqFixedBits = 7'h6f;
   localparam int CtlFirstEdge = 4;
   localparam int CtlDetectSlack = 16;
+  localparam int CtlPacketSlack = 8;
   localparam int CtlWaitLimit = 400000;
 
   string ctl_test = "";
@@ -367,7 +368,7 @@
     if (!rst_n) begin
       ctl_packet_open <= 1'b0;
       ctl_header_noted = 1'b0;
-    end else if (ctl_test != "") begin
+    end else begin
       if (m_axis_bits_tvalid && !ctl_packet_open && !ctl_header_noted) begin
         ctl_valid_tag.push_back(int'(m_axis_bits_tdata[7:0]));
         ctl_valid_cycle.push_back(cycle);
@@ -842,6 +843,12 @@
           job_packets_expected[job]));
   endtask
 
+  // The parity error occurs in the cycle after the rising edge that reads the damaged word, the
+  // first cycle in which the word is at the array's output.
+  function automatic int ctl_parity_failure();
+    return ctl_flip_cycle < 0 ? -1 : ctl_flip_cycle + 1;
+  endfunction
+
   task automatic ctl_show_flip();
     $display("%0d: flipped word %0d in %s at cycle %0d", cycle, pfd_ram_flip_pkg::flipped_address,
              pfd_ram_flip_pkg::flipped_path, ctl_flip_cycle);
@@ -863,7 +870,7 @@
 
     for (int job = 0; job < job_count; job++) begin
       kind  = kinds[job/2];
-      index = ctl_header_tag.size();
+      index = ctl_valid_tag.size();
       ctl_play_job();
       if (job % 2 == 0 && (chosen == "" || pfd_ram_flip_pkg::contains(chosen, kind))) begin
         ctl_expect_parity(job);
@@ -882,18 +889,19 @@
               kind,
               skip
               ));
-        flip_cycle = ctl_flip_cycle;
+        flip_cycle = ctl_parity_failure();
         if (pfd_ram_flip_pkg::done) ctl_show_flip();
         pfd_ram_flip_pkg::disarm();
-        for (int header = index; header < ctl_header_tag.size(); header++) begin
-          if (ctl_header_tag[header] == job_tag[job]) begin
-            late = ctl_header_cycle[header] - flip_cycle;
-            check(flip_cycle >= 0 && late <= CtlDetectSlack, $sformatf(
-                  "PARITY job tag %02x (%s): a packet starts at cycle %0d, %0d cycles after the parity error",
+        for (int header = index; header < ctl_valid_tag.size(); header++) begin
+          if (ctl_valid_tag[header] == job_tag[job]) begin
+            late = ctl_valid_cycle[header] - flip_cycle;
+            check(flip_cycle >= 0 && late <= CtlPacketSlack, $sformatf(
+                  "PARITY job tag %02x (%s): a packet header is valid from cycle %0d, %0d cycles after the parity error at cycle %0d",
                   job_tag[job],
                   kind,
-                  ctl_header_cycle[header],
-                  late
+                  ctl_valid_cycle[header],
+                  late,
+                  flip_cycle
                   ));
           end
         end
@@ -961,10 +969,11 @@
   function automatic int ctl_late_packets(input int job, input int first_header,
                                           input int error_cycle);
     int late = 0;
-    for (int header = first_header; header < ctl_header_tag.size(); header++) begin
-      if (ctl_header_tag[header] == job_tag[job] &&
-          (error_cycle < 0 || ctl_header_cycle[header] - error_cycle > CtlDetectSlack)) begin
-        $display("job tag %02x: a packet starts at cycle %0d", job_tag[job], ctl_header_cycle[header]);
+    for (int header = first_header; header < ctl_valid_tag.size(); header++) begin
+      if (ctl_valid_tag[header] == job_tag[job] &&
+          (error_cycle < 0 || ctl_valid_cycle[header] - error_cycle > CtlPacketSlack)) begin
+        $display("job tag %02x: a packet header is valid from cycle %0d", job_tag[job],
+                 ctl_valid_cycle[header]);
         late++;
       end
     end
@@ -1018,13 +1027,13 @@
             address,
             inverse ? "inverse" : "T"
             ));
-      late = ctl_late_packets(job, first_header, ctl_flip_cycle);
+      late = ctl_late_packets(job, first_header, ctl_parity_failure());
       check(late == 0, $sformatf(
-            "PARITY job tag %02x: %0d packets start more than %0d cycles after the damaged read at cycle %0d",
+            "PARITY job tag %02x: %0d packets start more than %0d cycles after the parity error at cycle %0d",
             job_tag[job],
             late,
-            CtlDetectSlack,
-            ctl_flip_cycle
+            CtlPacketSlack,
+            ctl_parity_failure()
             ));
     end
     pfd_ram_flip_pkg::disarm();
@@ -1045,7 +1054,7 @@
     ctl_parity_start();
 
     // inverse direction read by a lane
-    first_header = ctl_header_tag.size();
+    first_header = ctl_valid_tag.size();
     ctl_play_job();
     ctl_play_job();
     axil_read(AddrPermValid, valid, response);
@@ -1069,7 +1078,7 @@
     read_expect(AddrPermValid, valid, 32'hffff_ffff, "PERM_VALID after the rebuild");
 
     // T direction read by the gather, after the lane's 128 reads of the inverse
-    first_header = ctl_header_tag.size();
+    first_header = ctl_valid_tag.size();
     ctl_play_job();
     ctl_play_job();
     ctl_expect_parity(2);
@@ -1085,7 +1094,7 @@
     read_expect(AddrPermValid, valid, 32'hffff_ffff, "PERM_VALID after the rebuild");
 
     // both directions: a word of T and one of the inverse that the lane reads sixth
-    first_header = ctl_header_tag.size();
+    first_header = ctl_valid_tag.size();
     ctl_play_job();
     ctl_play_job();
     ctl_expect_parity(4);
@@ -1156,7 +1165,6 @@
   localparam int CtlInputLimit = 300000;
   localparam int CtlWatchdogStall = 40000;
   localparam int CtlPassMargin = 32;
-  localparam int CtlPacketSlack = 8;
   localparam int CtlLastBeatWindow = 16;
   localparam int CtlTakeAttempts = 6;
   localparam logic [6:0] CtlRecordIrqs = 7'h41;
@@ -1301,7 +1309,7 @@
       end
     end
     write_expect(AddrAbort, 32'(value), 4'hf, RespOkay);
-    ctl_abort_cycle = cycle;
+    ctl_abort_cycle = axil_write_answer;
     for (int job = 0; job < pushes; job++) begin
       if (ctl_invalid(job)) abort_cycle[job] = -1;
     end
@@ -1502,6 +1510,7 @@
     int responses = 0;
     int waited = 0;
     int countdown = gap;
+    int answer = -1;
     bit second = 1'b0;
     bit address_now;
     bit data_now;
@@ -1523,6 +1532,7 @@
       if (s_axi_bvalid && s_axi_bready) begin
         response[responses] = s_axi_bresp;
         responses++;
+        if (responses == 2) answer = cycle;
       end
       @(negedge clk);
       waited++;
@@ -1562,7 +1572,7 @@
         abort_cycle[job] = cycle;
       end
     end
-    ctl_abort_cycle = cycle;
+    ctl_abort_cycle = answer;
     $display("%0d: job %0d pushed and ABORT %03h offered %0d cycles after the push", cycle, pushes,
              value, gap);
   endtask
@@ -2071,6 +2081,7 @@
     check(ctl_headers_of(expiry) == 1, $sformatf("job tag %02x: %0d packet headers at the stall",
                                                  job_tag[expiry], ctl_headers_of(expiry)));
     stalled_at = cycle;
+    watch_start(CtlProcessingLimit);
     repeat (CtlWatchdogStall) @(negedge clk);
 `ifndef TB_TOP_NO_TAPS
     check(job_retire_cycle[expiry] < 0, $sformatf(
@@ -2089,6 +2100,13 @@
           "job tag %02x: its packet completed at cycle %0d, before m_axis_bits resumed at %0d",
           job_tag[expiry], job_last_bits[expiry], released_at));
     ctl_check_stopped(expiry, stalled_at, 1'b0, -1, "stalled by m_axis_bits");
+    check(watch_expiry_cycle() >= stalled_at && watch_expiry_cycle() < released_at, $sformatf(
+          "job tag %02x: the processing watchdog expiry was not seen between the stall at cycle %0d and the release at cycle %0d",
+          job_tag[expiry], stalled_at, released_at));
+    check(ctl_started_after(expiry, watch_expiry_cycle()) == 0, $sformatf(
+          "job tag %02x: a packet started more than %0d cycles after the expiry at cycle %0d",
+          job_tag[expiry], CtlPacketSlack, watch_expiry_cycle()));
+    watch_start(0);
 `ifndef TB_TOP_NO_TAPS
     check(job_retire_cycle[expiry] > job_last_bits[expiry], $sformatf(
           "job tag %02x retired at cycle %0d, before its packet in flight left at cycle %0d",
@@ -2121,6 +2139,9 @@
       "perm-rebuild": ctl_perm_rebuild_test();
       "abort": ctl_abort_test();
       "watchdog": ctl_watchdog_test();
+      "flush-forward", "flush-decoder", "flush-inverse", "flush-gather", "flush-abort",
+          "flush-push":
+      ctl_flush_test(ctl_test.substr(6, ctl_test.len() - 1));
       default: $fatal(1, "no test %s", ctl_test);
     endcase
     check(packet_now.size() == 0, $sformatf("%0d words of an unfinished packet", packet_now.size()));

@@ -487,6 +487,14 @@ module tb_top_taps #(
     start_job(job);
   endtask
 
+  // the job in flight ends without the rest of its streams, as a flushed job does, so the next
+  // front transform belongs to the next job
+  task automatic drop_job();
+    antennas_left = 0;
+    skip = 1'b1;
+    $display("%0d taps: job tag %02x is flushed, its taps end", cycle, current_tag);
+  endtask
+
   task automatic load_pass(input int iteration);
     logic [XBusWidth-1:0] x_file[Positions];
     logic [5:0] norm_file[Positions];

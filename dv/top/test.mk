@@ -43,7 +43,13 @@ TOP_TESTS := eight-users:top_eight_users_cap1 \
 	random-errors-1:top_random_errors_1 \
 	random-errors-2:top_random_errors_2 \
 	random-errors-43:top_random_errors_43 \
-	random-errors-59:top_random_errors_59
+	random-errors-59:top_random_errors_59 \
+	flush-forward:top_flush \
+	flush-decoder:top_flush \
+	flush-inverse:top_flush \
+	flush-gather:top_flush \
+	flush-abort:top_flush_abort \
+	flush-push:top_flush
 
 # extra testbench arguments per test; the targets are the requirements' cycle counts
 TOP_ARGS_unqueued-block := +unqueued_block
@@ -74,6 +80,12 @@ TOP_ARGS_random-errors-1 := +aligned_blocks +idle_limit=300000 +max_cycles=25000
 TOP_ARGS_random-errors-2 := +aligned_blocks +idle_limit=300000 +max_cycles=2500000
 TOP_ARGS_random-errors-43 := +aligned_blocks +idle_limit=300000 +max_cycles=2500000
 TOP_ARGS_random-errors-59 := +aligned_blocks +idle_limit=300000 +max_cycles=2500000
+TOP_ARGS_flush-forward := +ctl_test=flush-forward +max_cycles=600000
+TOP_ARGS_flush-decoder := +ctl_test=flush-decoder +max_cycles=600000
+TOP_ARGS_flush-inverse := +ctl_test=flush-inverse +max_cycles=600000
+TOP_ARGS_flush-gather := +ctl_test=flush-gather +max_cycles=600000
+TOP_ARGS_flush-abort := +ctl_test=flush-abort +max_cycles=600000
+TOP_ARGS_flush-push := +ctl_test=flush-push +max_cycles=600000
 
 TOP_NAMES := $(foreach t,$(TOP_TESTS),$(word 1,$(subst :, ,$(t))))
 TESTS += $(foreach n,$(TOP_NAMES),top-$(n)-sim top-$(n)-verilator)
