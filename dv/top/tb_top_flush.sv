@@ -108,19 +108,19 @@
     if (rst_n && !flush_forced) begin
       case (flush_point)
         "forward": begin
-          if (u_dut.fft_fwd_valid === 1'b1) begin
+          if (u_dut.fft_fwd_valid === 1'b1 && u_dut.fft_fwd_last === 1'b1) begin
             flush_point_beats++;
             flush_point_last = cycle;
           end
         end
         "inverse": begin
-          if (u_dut.fft_inv_valid === 1'b1) begin
+          if (u_dut.fft_inv_valid === 1'b1 && u_dut.fft_inv_last === 1'b1) begin
             flush_point_beats++;
             flush_point_last = cycle;
           end
         end
         "gather": begin
-          if (u_dut.ilv_gather_valid === 1'b1) begin
+          if (u_dut.ilv_gather_valid === 1'b1 && u_dut.ilv_gather_last === 1'b1) begin
             flush_point_beats++;
             flush_point_last = cycle;
           end
@@ -136,33 +136,53 @@
     end
   end
 
-  // Holds the net low from the cycle after a beat, so that no handshake is cut in half.
+  // Holds the net low from the cycle after the last beat of the first transform or gather, or after
+  // the 100th step handshake of lane 0, so that no transform stops halfway and no handshake is cut.
   task automatic flush_stick();
+    int needed = flush_point == "decoder" ? FlushStuckBeats : 1;
     int waited = 0;
-    while (!(flush_point_beats >= FlushStuckBeats && flush_point_last == cycle - 1) &&
+    while (!(flush_point_beats >= needed && flush_point_last == cycle - 1) &&
            waited < CtlWaitLimit) begin
       @(negedge clk);
       waited++;
     end
-    check(waited < CtlWaitLimit, $sformatf("%0d beats at the %s point, %0d needed before the force",
-                                           flush_point_beats, flush_point, FlushStuckBeats));
+    check(waited < CtlWaitLimit, $sformatf("%0d events at the %s point, %0d needed before the force",
+                                           flush_point_beats, flush_point, needed));
     case (flush_point)
-      "forward": force u_dut.fft_fwd_valid = 1'b0;
-      "inverse": force u_dut.fft_inv_valid = 1'b0;
-      "gather": force u_dut.ilv_gather_valid = 1'b0;
+      "forward": begin
+        force u_dut.fft_fwd_valid = 1'b0;
+        force u_dut.fft_fwd_last = 1'b0;
+      end
+      "inverse": begin
+        force u_dut.fft_inv_valid = 1'b0;
+        force u_dut.fft_inv_last = 1'b0;
+      end
+      "gather": begin
+        force u_dut.ilv_gather_valid = 1'b0;
+        force u_dut.ilv_gather_last = 1'b0;
+      end
       "decoder": force u_dut.ilv_dec_valid[0] = 1'b0;
       default: $fatal(1, "no stuck point %s", flush_point);
     endcase
     flush_forced = 1'b1;
-    $display("%0d: the job is stuck at the %s point after %0d beats", cycle, flush_point,
-             flush_point_beats);
+    $display("%0d: the job is stuck at the %s point after %0d %s", cycle, flush_point,
+             flush_point_beats, flush_point == "decoder" ? "steps" : "transforms or gathers");
   endtask
 
   task automatic flush_unstick();
     case (flush_point)
-      "forward": release u_dut.fft_fwd_valid;
-      "inverse": release u_dut.fft_inv_valid;
-      "gather": release u_dut.ilv_gather_valid;
+      "forward": begin
+        release u_dut.fft_fwd_valid;
+        release u_dut.fft_fwd_last;
+      end
+      "inverse": begin
+        release u_dut.fft_inv_valid;
+        release u_dut.fft_inv_last;
+      end
+      "gather": begin
+        release u_dut.ilv_gather_valid;
+        release u_dut.ilv_gather_last;
+      end
       "decoder": release u_dut.ilv_dec_valid[0];
       default: ;
     endcase
@@ -181,6 +201,9 @@
     bit write_done = 1'b0;
     bit read_done = 1'b0;
     bit sent = 1'b0;
+    bit address_now;
+    bit data_now;
+    bit read_now;
     int waited = 0;
     logic [1:0] write_response = 2'bxx;
     logic [1:0] read_response = 2'bxx;
@@ -213,11 +236,14 @@
         read_data = s_axi_rdata;
         read_answer = cycle;
       end
-      if (s_axi_awvalid && s_axi_awready) s_axi_awvalid = 1'b0;
-      if (s_axi_wvalid && s_axi_wready) s_axi_wvalid = 1'b0;
-      if (s_axi_arvalid && s_axi_arready) s_axi_arvalid = 1'b0;
+      address_now = s_axi_awvalid && s_axi_awready;
+      data_now = s_axi_wvalid && s_axi_wready;
+      read_now = s_axi_arvalid && s_axi_arready;
       @(negedge clk);
       waited++;
+      if (address_now) s_axi_awvalid = 1'b0;
+      if (data_now) s_axi_wvalid = 1'b0;
+      if (read_now) s_axi_arvalid = 1'b0;
       if (write_done) s_axi_bready = 1'b0;
       if (read_done) s_axi_rready = 1'b0;
       if (write_done && !sent && cycle > push_answer + FlushStartDelay - 1) begin
@@ -378,6 +404,7 @@
 `ifndef TB_TOP_NO_TAPS
       u_taps.report_progress();
 `endif
+      flush_unstick();
     end
 
     // the flushed job: one WATCHDOG record in push order, on time, after its packets
