@@ -247,6 +247,7 @@
       if (write_done) s_axi_bready = 1'b0;
       if (read_done) s_axi_rready = 1'b0;
       if (write_done && !sent && cycle > push_answer + FlushStartDelay - 1) begin
+        for (int port = 0; port < Ports; port++) flush_start_offered[port] = -1;
         ctl_send_blocks(job, 1'b1, 1'b1);
         sent = 1'b1;
       end
@@ -443,14 +444,15 @@
           flush_rise_cycle < retire, $sformatf(
           "sch_flush rose at cycle %0d, expected after the expiry at %0d and the last packet word at %0d and before the retirement at %0d",
           flush_rise_cycle, expiry, job_last_bits[stuck], retire));
-    ctl_record_irq(1'b1, "after the flushed job's record");
 
-    // the jobs behind it
+    // the jobs behind it; the aborted one retires right after the flushed one
     if (aborting) begin
       ctl_wait_record(short_job);
-      ctl_record_irq(1'b1, "after the job aborted during the flush");
+      ctl_record_irq(1'b1, "after the flushed job's record and that of the job aborted during the flush");
       ctl_play_job();
       ctl_send_blocks(eight, 1'b1, 1'b1);
+    end else begin
+      ctl_record_irq(1'b1, "after the flushed job's record");
     end
     ctl_clean_record(eight);
     $display("MEASURE job tag %02x after the flush: status record +%0d after the last input beat",
