@@ -107,8 +107,8 @@ module pfd_ctl_queue (
   reg [PIVOTS_W-1:0] entry_pivots_q[0:DEPTH-1];
   reg [CYCLES_W-1:0] entry_cycles_q[0:DEPTH-1];
 
-  // pointers carry a lap bit, so a take pointer that has passed every job stops at the tail
-  // instead of stepping over an aborted entry a second time
+  // pointers carry a lap bit, so a take pointer that has passed every job of a full queue is
+  // told apart from one that has passed none
   reg [LAP_W-1:0] head_q;
   reg [LAP_W-1:0] tail_q;
   reg [LAP_W-1:0] take_ptr_q;
@@ -149,16 +149,35 @@ module pfd_ctl_queue (
   wire head_ready = entry_valid_q[head_index] && entry_retired_q[head_index];
   wire record_load = !record_valid_q && head_ready;
 
-  // jobs from the take pointer up to the tail have been neither taken nor passed
-  wire take_open = take_ptr_q != tail_q;
-  wire take_skip = take_open && entry_retired_q[take_index];
-  wire take_now = job_take && job_valid;
+  // Every job before the take pointer has been taken or aborted, so the first live entry at or
+  // after it is the oldest job still to be offered. It is found in the cycle, because a cycle
+  // with ctl_job_valid low would let a port with no job discard a start beat.
+  wire [DEPTH-1:0] entry_live = entry_valid_q & ~entry_taken_q & ~entry_retired_q;
+  reg [DEPTH-1:0] live_rotated;
+  reg [PTR_W-1:0] live_offset;
+  integer r;
+  always @* begin
+    for (r = 0; r < DEPTH; r = r + 1) begin
+      live_rotated[r] = entry_live[take_index+r[PTR_W-1:0]];
+    end
+    live_offset = {PTR_W{1'b0}};
+    for (r = DEPTH - 1; r >= 0; r = r - 1) begin
+      if (live_rotated[r]) begin
+        live_offset = r[PTR_W-1:0];
+      end
+    end
+  end
+
+  wire job_found = |entry_live;
+  wire [LAP_W-1:0] job_ptr = take_ptr_q + {1'b0, live_offset};
+  wire [PTR_W-1:0] job_index = job_ptr[PTR_W-1:0];
+  wire take_now = job_take && job_found;
 
   // presentation, with banks damaged since the push marking the job INVALID
-  wire [PFD_DESC_W-1:0] take_desc = entry_desc_q[take_index];
-  wire bank_lost = |(entry_banks_q[take_index] & ~bank_valid);
+  wire [PFD_DESC_W-1:0] take_desc = entry_desc_q[job_index];
+  wire bank_lost = |(entry_banks_q[job_index] & ~bank_valid);
 
-  assign job_valid = take_open && !entry_retired_q[take_index];
+  assign job_valid = job_found;
   assign job_desc  = {take_desc[PFD_D_INVALID] | bank_lost, take_desc[PFD_D_INVALID-1:0]};
 
   // banks and trellis tables named by the queue, not counting an entry leaving now
@@ -191,7 +210,7 @@ module pfd_ctl_queue (
         for (e = 0; e < DEPTH; e = e + 1) begin
           if (entry_valid_q[e] && !entry_taken_q[e] && !entry_retired_q[e]
               && !entry_desc_q[e][PFD_D_INVALID]
-              && !(take_now && take_index == e[PTR_W-1:0])
+              && !(take_now && job_index == e[PTR_W-1:0])
               && (abort_all || entry_desc_q[e][PFD_D_TAG+:PFD_TAG_W] == abort_tag)) begin
             entry_retired_q[e] <= 1'b1;
           end
@@ -202,11 +221,14 @@ module pfd_ctl_queue (
         entry_retired_q[retire_index] <= 1'b1;
       end
 
+      // the pointer passes aborted entries with the pick, and stops at the tail with no live job
       if (take_now) begin
-        entry_taken_q[take_index] <= 1'b1;
-      end
-      if (take_now || take_skip) begin
-        take_ptr_q <= take_ptr_q + 1'b1;
+        entry_taken_q[job_index] <= 1'b1;
+        take_ptr_q <= job_ptr + 1'b1;
+      end else if (job_found) begin
+        take_ptr_q <= job_ptr;
+      end else begin
+        take_ptr_q <= tail_q;
       end
 
       // the leaving entry is freed before a push may reuse it
@@ -230,7 +252,7 @@ module pfd_ctl_queue (
       for (e = 0; e < DEPTH; e = e + 1) begin
         if (entry_valid_q[e] && !entry_taken_q[e] && !entry_retired_q[e]
             && !entry_desc_q[e][PFD_D_INVALID]
-            && !(take_now && take_index == e[PTR_W-1:0])
+            && !(take_now && job_index == e[PTR_W-1:0])
             && (abort_all || entry_desc_q[e][PFD_D_TAG+:PFD_TAG_W] == abort_tag)) begin
           entry_code_q[e]   <= CODE_ABORTED;
           entry_crc_q[e]    <= {PFD_NU{1'b0}};
@@ -271,7 +293,7 @@ module pfd_ctl_queue (
 
   always @(posedge clk) begin
     if (take_now) begin
-      taken_ring_q[ring_write_q] <= take_index;
+      taken_ring_q[ring_write_q] <= job_index;
     end
   end
 
