@@ -199,7 +199,10 @@ address name          type contents
 0x000   ID            RO   0x50464445
 0x004   CTRL          RW   bit 0 enable: start beats bind blocks only while set
 0x008   STATUS        RO   4:0 jobs in the queue, 8 a job is processing,
-                           9 a job is receiving, 16 a table commit is pending
+                           9 a job is receiving, 16 a table commit is pending,
+                           17 a rebuild of a damaged direction is running,
+                           23:20 bank of the build or rebuild in progress, zero
+                           while bits 16 and 17 are clear
 0x00c   IRQ_STATUS    W1C  0 status record available, 1 push refused, 2 table write
                            refused, 3 parity error, 4 pivot clamped, 5 table check
                            failed, 6 a record with a status other than OK or CRC
@@ -258,9 +261,14 @@ same applies to TRELLIS_DATA writes to a table that a queued or active job uses.
 TRELLIS_DATA return the entry at TRELLIS_ADDR.
 
 A parity error in one direction of a valid bank makes the block rebuild that direction from the
-other, and passes and gathers that need the bank wait until the rebuild ends. A rebuild refuses no
-register write. A PERM_COMMIT that arrives during a rebuild completes with OKAY and its build starts
-when the rebuild ends, so the commit stays pending for up to about two build times. A PERM_CTRL to
+other, and passes and gathers that need the bank wait until the rebuild ends. STATUS bit 17 is set
+from the start of a rebuild until its end, and bits 23:20 give the bank under rebuild. The bank
+keeps its valid flag during the rebuild, so a job pushed then that names it is not INVALID, and its
+passes and gathers on the bank wait. A rebuild refuses no register write. A PERM_COMMIT that
+arrives during a rebuild completes with OKAY and its build starts when the rebuild ends, so the
+commit stays pending for up to about two build times. STATUS then has bits 16 and 17 set, and bits
+23:20 give the bank under rebuild until the rebuild ends and the committed bank after it. A
+PERM_DATA write during a rebuild loads the bank of PERM_CTRL as at any other time. A PERM_CTRL to
 the bank under rebuild stops the rebuild. Damage to both directions, or a rebuild that fails its
 check, clears the bank's valid flag in PERM_VALID. A job is checked against PERM_VALID only when it
 is pushed. A decoder pass or feedback gather of a queued or active job that starts on a bank whose
@@ -368,6 +376,11 @@ table write while a job names the table      refused with SLVERR, the table is u
 table write while a commit is pending        refused with SLVERR, the table is unchanged
 table write during a parity rebuild          accepted, a PERM_COMMIT builds when the rebuild
                                              ends, a PERM_CTRL to the rebuilt bank stops it
+PERM_DATA while the bank of PERM_CTRL is     the entry is dropped, because the bank's load
+under rebuild                                has its full count, and a PERM_COMMIT after it
+                                             fails its check
+push of a job that names a bank under        accepted (the bank is valid), the job's passes
+rebuild                                      and gathers on the bank wait for the rebuild
 PERM_COMMIT right after the last PERM_DATA   the table's last word is written before the build
 pass or gather on a bank that became invalid zero values, the job retires with PARITY
 abort of a job that has retired              no effect

@@ -57,6 +57,10 @@
 #define PFD_STATUS_RECEIVING_MASK    0x1u
 #define PFD_STATUS_BUILD_SHIFT       16
 #define PFD_STATUS_BUILD_MASK        0x1u
+#define PFD_STATUS_REBUILD_SHIFT     17
+#define PFD_STATUS_REBUILD_MASK      0x1u
+#define PFD_STATUS_BUILD_BANK_SHIFT  20
+#define PFD_STATUS_BUILD_BANK_MASK   0xfu
 
 /* IRQ_STATUS (write 1 to clear) and IRQ_ENABLE */
 #define PFD_IRQ_RECORD               (1u << 0)

@@ -25,7 +25,10 @@ module pfd_ctl_checker (
     input logic [ 4:0] queue_count,
     input logic        job_valid,
     input logic        job_take,
-    input logic        retire_valid
+    input logic        retire_valid,
+    input logic        perm_busy,
+    input logic        perm_rebuild,
+    input logic [ 3:0] build_bank
 );
 
   localparam int QueueDepth = 16;
@@ -219,6 +222,12 @@ module pfd_ctl_checker (
   assert property (@(posedge clk) disable iff (!rst_n) retire_valid |-> take_count != retire_count)
   else $error("%m: retirement without a taken job");
 
+  // builder status shown in STATUS
+  build_bank_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !perm_busy && !perm_rebuild |-> build_bank == '0)
+  else $error("%m: build bank %0d with no build or rebuild", $sampled(build_bank));
+
 endmodule
 
 bind pfd_ctl pfd_ctl_checker u_ctl_checker (
@@ -248,5 +257,8 @@ bind pfd_ctl pfd_ctl_checker u_ctl_checker (
     .queue_count  (queue_count),
     .job_valid    (ctl_job_valid),
     .job_take     (sch_job_take),
-    .retire_valid (sch_retire_valid)
+    .retire_valid (sch_retire_valid),
+    .perm_busy    (ilv_perm_busy),
+    .perm_rebuild (ilv_perm_rebuild),
+    .build_bank   (ilv_build_bank)
 );

@@ -52,6 +52,8 @@ module pfd_ctl (
     ilv_perm_valid,
     ilv_perm_kind,
     ilv_perm_fail,
+    ilv_perm_rebuild,
+    ilv_build_bank,
     ctl_trellis_wr_valid,
     ctl_trellis_table,
     ctl_trellis_state,
@@ -132,6 +134,8 @@ module pfd_ctl (
   input wire [PFD_BANKS-1:0] ilv_perm_valid;
   input wire [PFD_BANKS-1:0] ilv_perm_kind;
   input wire ilv_perm_fail;
+  input wire ilv_perm_rebuild;
+  input wire [BANK_W-1:0] ilv_build_bank;
   output wire ctl_trellis_wr_valid;
   output wire ctl_trellis_table;
   output wire [3:0] ctl_trellis_state;
@@ -285,6 +289,8 @@ module pfd_ctl (
       .ctl_perm_wdata      (ctl_perm_wdata),
       .ctl_perm_commit     (ctl_perm_commit),
       .ilv_perm_busy       (ilv_perm_busy),
+      .ilv_perm_rebuild    (ilv_perm_rebuild),
+      .ilv_build_bank      (ilv_build_bank),
       .ilv_perm_valid      (ilv_perm_valid),
       .ilv_perm_kind       (ilv_perm_kind),
       .ctl_trellis_wr_valid(ctl_trellis_wr_valid),

@@ -52,6 +52,8 @@ module pfd_ctl_regs (
     ctl_perm_wdata,
     ctl_perm_commit,
     ilv_perm_busy,
+    ilv_perm_rebuild,
+    ilv_build_bank,
     ilv_perm_valid,
     ilv_perm_kind,
     ctl_trellis_wr_valid,
@@ -168,6 +170,8 @@ module pfd_ctl_regs (
   output wire [POS_W-1:0] ctl_perm_wdata;
   output wire ctl_perm_commit;
   input wire ilv_perm_busy;
+  input wire ilv_perm_rebuild;
+  input wire [BANK_W-1:0] ilv_build_bank;
   input wire [PFD_BANKS-1:0] ilv_perm_valid;
   input wire [PFD_BANKS-1:0] ilv_perm_kind;
   output wire ctl_trellis_wr_valid;
@@ -245,6 +249,9 @@ module pfd_ctl_regs (
 
   // refusals
   wire build_busy = ilv_perm_busy || perm_commit_q;
+
+  // bank of the build or rebuild in progress, zero with neither
+  wire [BANK_W-1:0] build_bank = perm_commit_q && !ilv_perm_rebuild ? perm_bank_q : ilv_build_bank;
   wire queue_full = queue_count == PFD_QUEUE_DEPTH[COUNT_W-1:0] && !record_sent;
   wire push_refuse = queue_full || desc_ants_q == {PFD_NA{1'b0}};
   wire perm_ctrl_refused = busy_banks[wr_data[BANK_W-1:0]] || build_busy;
@@ -389,7 +396,18 @@ module pfd_ctl_regs (
       ADDR_ID: rd_data = ID_VALUE;
       ADDR_CTRL: rd_data = {31'd0, ctrl_enable_q};
       ADDR_STATUS:
-      rd_data = {15'd0, build_busy, 6'd0, sch_busy_rx, sch_busy_proc, 3'd0, queue_count};
+      rd_data = {
+        8'd0,
+        build_bank,
+        2'd0,
+        ilv_perm_rebuild,
+        build_busy,
+        6'd0,
+        sch_busy_rx,
+        sch_busy_proc,
+        3'd0,
+        queue_count
+      };
       ADDR_IRQ_STATUS: rd_data = {{(DATA_W - IRQ_W) {1'b0}}, irq_status};
       ADDR_IRQ_ENABLE: rd_data = {{(DATA_W - IRQ_W) {1'b0}}, irq_enable};
       ADDR_ABORT, ADDR_PUSH, ADDR_PERM_DATA, ADDR_PERM_COMMIT: rd_data = {DATA_W{1'b0}};

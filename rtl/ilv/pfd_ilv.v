@@ -13,6 +13,8 @@ module pfd_ilv (
     ilv_perm_valid,
     ilv_perm_kind,
     ilv_perm_fail,
+    ilv_perm_rebuild,
+    ilv_build_bank,
     sch_assign_valid,
     sch_assign_user,
     sch_assign_lane,
@@ -70,6 +72,8 @@ module pfd_ilv (
   output wire [PFD_BANKS-1:0] ilv_perm_valid;
   output wire [PFD_BANKS-1:0] ilv_perm_kind;
   output wire ilv_perm_fail;
+  output wire ilv_perm_rebuild;
+  output wire [BANK_W-1:0] ilv_build_bank;
   input wire sch_assign_valid;
   input wire [USER_W-1:0] sch_assign_user;
   input wire sch_assign_lane;
@@ -184,6 +188,8 @@ module pfd_ilv (
       .perm_valid        (ilv_perm_valid),
       .perm_kind         (ilv_perm_kind),
       .perm_fail         (ilv_perm_fail),
+      .perm_rebuild      (ilv_perm_rebuild),
+      .perm_build_bank   (ilv_build_bank),
       .bank_hold         (bank_hold),
       .lane_start        (lane_start),
       .lane_start_bank   (lane_start_bank),

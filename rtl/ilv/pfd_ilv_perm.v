@@ -12,6 +12,8 @@ module pfd_ilv_perm (
     perm_valid,
     perm_kind,
     perm_fail,
+    perm_rebuild,
+    perm_build_bank,
     bank_hold,
     lane_start,
     lane_start_bank,
@@ -71,6 +73,8 @@ module pfd_ilv_perm (
   output wire [PFD_BANKS-1:0] perm_valid;
   output wire [PFD_BANKS-1:0] perm_kind;
   output wire perm_fail;
+  output wire perm_rebuild;
+  output wire [BANK_W-1:0] perm_build_bank;
   output wire [PFD_BANKS-1:0] bank_hold;
   input wire [LANES-1:0] lane_start;
   input wire [LANES*BANK_W-1:0] lane_start_bank;
@@ -433,9 +437,15 @@ module pfd_ilv_perm (
   assign gather_data  = stream_data[GATHER_LOW*PAIR_W+:2*PAIR_W];
   assign bank_hold    = hold;
   assign perm_busy    = commit_pending_q || ((build_active || build_done) && build_done_commit);
+  assign perm_rebuild = (build_active || build_done) && !build_done_commit;
   assign perm_valid   = valid_q;
   assign perm_kind    = kind_q;
   assign perm_fail    = fail_q;
+
+  // a commit waiting behind a rebuild shows the rebuild's bank until its own build starts
+  assign perm_build_bank = (build_active || build_done) ? build_bank
+      : commit_pending_q ? commit_bank_q : {BANK_W{1'b0}};
+
   // a builder read with a parity error acts through the bank's flags alone, so it fails no job
   // that does not name the bank
   assign perr         = |(bank_perr & ~build_read);

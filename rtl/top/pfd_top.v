@@ -222,6 +222,8 @@ module pfd_top (
   wire [PFD_BANKS-1:0] ilv_perm_valid;
   wire [PFD_BANKS-1:0] ilv_perm_kind;
   wire ilv_perm_fail;
+  wire ilv_perm_rebuild;
+  wire [BANK_W-1:0] ilv_build_bank;
   wire ilv_assign_ready;
   wire [LANES-1:0] ilv_dec_valid;
   wire [LANES*LANE_PAIR_W-1:0] ilv_dec_data;
@@ -378,6 +380,8 @@ module pfd_top (
       .ilv_perm_valid      (ilv_perm_valid),
       .ilv_perm_kind       (ilv_perm_kind),
       .ilv_perm_fail       (ilv_perm_fail),
+      .ilv_perm_rebuild    (ilv_perm_rebuild),
+      .ilv_build_bank      (ilv_build_bank),
       .ctl_trellis_wr_valid(ctl_trellis_wr_valid),
       .ctl_trellis_table   (ctl_trellis_table),
       .ctl_trellis_state   (ctl_trellis_state),
@@ -577,6 +581,8 @@ module pfd_top (
       .ilv_perm_valid    (ilv_perm_valid),
       .ilv_perm_kind     (ilv_perm_kind),
       .ilv_perm_fail     (ilv_perm_fail),
+      .ilv_perm_rebuild  (ilv_perm_rebuild),
+      .ilv_build_bank    (ilv_build_bank),
       .sch_assign_valid  (sch_assign_valid),
       .sch_assign_user   (sch_assign_user),
       .sch_assign_lane   (sch_assign_lane),
