@@ -29,9 +29,10 @@ Features not yet built
   formal``) run outside CI, and the completion-time bound is checked in simulation only
   (``formal/README.rst``).
 - ``top-perm-rebuild`` shows that a damaged direction is rebuilt and the next job on the bank is
-  bit-exact, but no test shows that a job waited for a rebuild, because no register shows one in
-  progress. No test writes permutation tables during a rebuild or stops one with PERM_CTRL. These
-  rules are checked by assertions in the ``pfd_ilv`` checker only.
+  bit-exact. STATUS shows a rebuild in progress and its bank (bits 17 and 23:20), but
+  ``top-perm-rebuild-wait``, which is to use them to show that a job waited for a rebuild and to
+  write tables and PERM_CTRL during one, is not in the suite yet. Until it is, these rules are
+  checked by assertions in the ``pfd_ilv`` checker only.
 
 Weaknesses
 ----------
@@ -46,14 +47,16 @@ Weaknesses
   ``pfd_dec`` from the two values ``MI`` and ``MQ`` that ``pfd_map`` writes, rather than in
   ``pfd_map``, so that the metric buffers keep their QPSK size.
 - A permutation bank rebuild takes 4,356 cycles for a bit table (2,180 for a symbol table), and jobs
-  that name the bank wait that long. A rebuild does not show in STATUS. A rebuild that fails its
+  that name the bank wait that long. A rebuild that fails its
   check leaves the bank's words wrong with good parity: jobs pushed later are INVALID, and jobs
   already queued end PARITY through the invalid-bank rule.
 - Descriptor validation reads the banks' valid flags of the cycle before the push, so a push in the
   first cycle after a commit ends is INVALID.
 - The queue proof closes with strengthening assertions that bound the reference model's list of
   taken jobs slot by slot, in place of a count and an order of neighbouring entries. Its prove task
-  took 122 s on an idle machine and 770 s under heavy load, past ``FORMAL_TIMEOUT``.
+  needs about 100 s of processor time, so it took 152 s on a busy machine and 348 s on a heavily
+  loaded one, and it can still pass ``FORMAL_TIMEOUT`` under a heavier load. No engine or
+  reformulation tried was faster (``formal/README.rst``).
 - The random decoder tables of ``dec-sim`` (``parallel8_*`` and ``parallel16_*``) decode to almost
   all-zero message bits, so their hard-decision and packet checks catch little. Their extrinsic
   checks and the ``qam16_*`` cases carry the test.
@@ -67,9 +70,10 @@ Weaknesses
 - ``sch-spectra-sim``, which shows the ``pfd_sch`` checker's read-before-write assertion firing on
   M14 under a forward engine that pauses, runs in the first simulator only, because it switches
   assertions off by scope, which Verilator applies to every assertion.
-- A port with no job holds a start beat while ``pfd_sch`` sees a pushed job that it has not
-  taken, but ``ctl_job_valid`` is low for the few cycles in which ``pfd_ctl`` steps over aborted
-  queue entries. A start beat that arrives then at a port with no job is discarded with its block.
-  No test places a start beat in those cycles.
+- No top-level test places a start beat at a port with no job just after the abort of several
+  queued jobs. The queue proof shows that ``ctl_job_valid`` stays high while a live job is queued
+  behind aborted ones, and ``top-abort-start-beats``, which is to show it at the ports, is not in
+  the suite yet. The queue's pick has not been through synthesis, so its timing rests on an
+  estimate (``doc/microarchitecture.rst``, pfd_ctl).
 - The mutant table holds 29 rows, because the line of M12 (``pfd_ilv_build``) is gone with the
   new permutation banks. No row has been drawn to replace it.

@@ -129,7 +129,7 @@ signal                   dir   width        meaning
 ======================== ===== ============ =================================================
 ctl_enable               out   1            CTRL.enable
 ctl_pivot_floor          out   17           PIVOT_FLOOR, at least 16
-ctl_job_valid            out   1            the oldest job not yet taken by pfd_sch
+ctl_job_valid            out   1            the oldest job neither taken by pfd_sch nor aborted
 ctl_job_desc             out   PFD_DESC_W   its descriptor, with the INVALID bit
 sch_job_take             in    1            pulse, pfd_sch takes the presented job
 sch_retire_valid         in    1            pulse, the oldest taken job retires
@@ -154,6 +154,9 @@ ilv_perm_busy            in    1            a build is running
 ilv_perm_valid           in    16           valid flag per bank
 ilv_perm_kind            in    16           kind per bank
 ilv_perm_fail            in    1            pulse, a build found no permutation
+ilv_perm_rebuild         in    1            a rebuild of a damaged direction is running
+ilv_build_bank           in    4            bank of the running build or rebuild, else of
+                                            the pending commit, else zero
 ctl_trellis_wr_valid     out   1            pulse, TRELLIS_DATA accepted
 ctl_trellis_table        out   1            TRELLIS_ADDR table
 ctl_trellis_state        out   4            TRELLIS_ADDR state
@@ -187,10 +190,19 @@ module             contents
 
 The queue has three pointers with a lap bit each. Entries from the head to the tail hold jobs
 whose record has not left, and the take pointer sits between them: the entries before it have
-been taken by ``pfd_sch`` or aborted, those from it to the tail have not. The job at the take
-pointer is offered unless it was aborted, in which case the pointer steps over it in the next
-cycle. The pointer stops at the tail, so with a full queue whose jobs have all been taken or
-aborted it stands one lap ahead of the head and is not mistaken for a pointer at the head.
+been taken by ``pfd_sch`` or aborted, and none from it to the tail has been taken. The offered job
+is the first entry from the take pointer that is neither taken nor aborted. It is found in the
+same cycle: the 16 live flags are rotated to start at the take pointer and the lowest set bit is
+picked. ``ctl_job_valid`` is therefore high in every cycle in which such a job is queued, from the
+cycle after its push, however many aborted entries lie ahead of it. This matters because a port
+with no job discards a start beat while ``ctl_job_valid`` is low. In every cycle the take pointer
+moves to the offered job, past it when ``pfd_sch`` takes it, or to the tail when no job is live.
+With a full queue whose jobs have all been taken or aborted it stands one lap ahead of the head
+and is not mistaken for a pointer at the head.
+
+The pick is not pipelined. The path from the entry flags through the rotate, the pick, the
+descriptor multiplexer and the take decision of ``pfd_sch`` back to the take pointer is a few tens
+of gate levels, about as deep as a 32-bit add stage, so it is expected to fit the 3.0 ns clock.
 An abort marks every queued job not yet taken whose tag matches (or all of them), except a job
 taken in the same cycle, and an INVALID job keeps its status. The record of the head job is loaded
 in the cycle after the job has retired and leaves as four words.
@@ -659,6 +671,9 @@ ilv_gather_addr          out   9            beat index ``j``
 ilv_gather_data          out   PFD_PAIR_W   soft symbols at ``j`` and ``j + 512``
 ilv_gather_last          out   1            beat 511
 ilv_perr                 out   1            pulse, parity error
+ilv_perm_rebuild         out   1            a rebuild of a damaged direction is running
+ilv_build_bank           out   4            bank of the running build or rebuild, else of
+                                            the pending commit, else zero
 ======================== ===== ============ =================================================
 
 The unit also takes the ``ctl_perm_*`` write path and the ``map_llr_*`` and ``map_sv_*``
@@ -1130,9 +1145,12 @@ so does a rebuild that fails its check. A failed rebuild has already written mos
 destination words with fresh parity, so the bank's contents are wrong but read back clean.
 
 A rebuild does not raise ``ilv_perm_busy``, so ``pfd_ctl`` accepts table writes during it under its
-usual rules. A PERM_COMMIT that arrives during a rebuild is kept pending, and its build starts in
-the cycle after the rebuild ends. A ``PERM_CTRL`` to the bank under rebuild stops the rebuild and
-clears the bank's flags. ``pfd_ctl`` accepts that write only when no job names the bank.
+usual rules. It raises ``ilv_perm_rebuild`` instead, from its start until the cycle of its end,
+and ``ilv_build_bank`` names its bank, which STATUS shows. A PERM_COMMIT that arrives during a
+rebuild is kept pending, and its build starts in the cycle after the rebuild ends. Until then the
+commit is shown with the rebuild's bank. A ``PERM_CTRL`` to the bank under rebuild stops the
+rebuild and clears the bank's flags. ``pfd_ctl`` accepts that write only when no job names the
+bank.
 
 A lane or gather that starts on a bank whose valid flag is clear still walks the table, but it sends
 zero metrics or zero soft values and pulses ``ilv_perr`` two cycles after its start. This covers a

@@ -225,31 +225,14 @@ module pfd_ctl_queue_fv (
   end
 
   // pfd_sch is offered the oldest job that is neither taken nor aborted, never another, and it is
-  // offered within a lap of the take pointer
-  logic [             4:0] offer_wait;
-  logic [PointerWidth-1:0] offer_last;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      offer_wait <= '0;
-      offer_last <= '0;
-    end else begin
-      offer_last <= offer_index;
-      if (offer_exists && !job_valid) begin
-        offer_wait <= (offer_index == offer_last) ? offer_wait + 1'b1 : 5'd1;
-      end else begin
-        offer_wait <= '0;
-      end
-    end
-  end
-
+  // offered in every cycle in which such a job is queued, from the cycle after its push
   always @* begin
     if (rst_n) begin
       offer_is_oldest :
       assert (!job_valid || (offer_exists &&
           job_desc[PFD_D_TAG+:PFD_TAG_W] == tag[offer_index] &&
           (job_desc[PFD_D_INVALID] || !invalid[offer_index])));
-      offer_in_time : assert (offer_wait <= 5'(Depth));
+      offer_at_once : assert (job_valid == offer_exists);
     end
   end
 
@@ -279,10 +262,8 @@ module pfd_ctl_queue_fv (
 
   // induction strengthening, the queue registers follow the reference
   logic [  CountWidth-1:0] take_passed;
-  logic [PointerWidth-1:0] take_position;
 
-  assign take_passed   = CountWidth'(u_dut.take_ptr_q - u_dut.head_q);
-  assign take_position = PointerWidth'(take_passed);
+  assign take_passed = CountWidth'(u_dut.take_ptr_q - u_dut.head_q);
 
   // the take pointer sits after every taken job and before every job still to be offered, and
   // never past the newest job, also when it has passed all of a full queue
@@ -298,19 +279,6 @@ module pfd_ctl_queue_fv (
           take_order_ok = take_order_ok && !taken[index];
         end
       end
-    end
-  end
-
-  logic [PointerWidth-1:0] offer_position;
-
-  assign offer_position = offer_index - head;
-
-  always @* begin
-    if (rst_n) begin
-      offer_progress :
-      assert (!offer_exists || (take_position <= offer_position &&
-          (offer_index != offer_last || CountWidth'(offer_wait) +
-          CountWidth'(offer_position - take_position) < CountWidth'(Depth))));
     end
   end
 
@@ -349,12 +317,12 @@ module pfd_ctl_queue_fv (
     end
   end
 
-  // the offered entry is the one the take pointer stands on
+  // the offered entry is the one the pick finds
   always @* begin
     if (rst_n) begin
       offer_sound :
       assert (!offer_exists || (held[offer_index] && !taken[offer_index] && !retired[offer_index]));
-      offer_at_take : assert (!job_valid || offer_index == u_dut.take_ptr_q[PointerWidth-1:0]);
+      offer_at_pick : assert (!job_valid || offer_index == u_dut.job_index);
     end
   end
 
@@ -407,6 +375,7 @@ module pfd_ctl_queue_fv (
       cover (record_done && code[head] == CodeAborted && jobs == 5'd2);
       cover (record_done && taken[head] && jobs == 5'd2);
       cover (job_valid && jobs == 5'd3 && retired[head]);
+      cover (job_valid && offer_index - u_dut.take_index == PointerWidth'(2));
     end
   end
 

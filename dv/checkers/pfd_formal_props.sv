@@ -755,8 +755,6 @@ module pfd_ctl_queue_props (
   logic                    record_due;
   logic                    offer_exists;
   logic [PointerWidth-1:0] offer_index;
-  logic [PointerWidth-1:0] offer_last;
-  logic [             4:0] offer_wait;
   logic                    take_here;
   logic [       Depth-1:0] abort_hit;
 
@@ -795,8 +793,6 @@ module pfd_ctl_queue_props (
       retire_pending <= 1'b0;
       beat           <= '0;
       record_due     <= 1'b0;
-      offer_wait     <= '0;
-      offer_last     <= '0;
     end else begin
       for (int index = 0; index < Depth; index++) begin
         if (abort_hit[index]) begin
@@ -837,12 +833,6 @@ module pfd_ctl_queue_props (
       end
       jobs <= jobs + CountWidth'(push_valid) - CountWidth'(record_done);
       record_due <= held[head] && retired[head] && !status_tvalid;
-      offer_last <= offer_index;
-      if (offer_exists && !job_valid) begin
-        offer_wait <= (offer_index == offer_last) ? offer_wait + 1'b1 : 5'd1;
-      end else begin
-        offer_wait <= '0;
-      end
     end
   end
 
@@ -868,9 +858,9 @@ module pfd_ctl_queue_props (
         )
     );
 
-  offer_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n) offer_wait <= 5'(Depth))
-  else $error("%m: job waiting to be offered for %0d cycles", $sampled(offer_wait));
+  offer_at_once :
+  assert property (@(posedge clk) disable iff (!rst_n) offer_exists |-> job_valid)
+  else $error("%m: a job neither taken nor aborted is queued but none is offered");
 
   // status records
   record_of_oldest :
