@@ -149,9 +149,9 @@ module pfd_ctl_queue (
   wire head_ready = entry_valid_q[head_index] && entry_retired_q[head_index];
   wire record_load = !record_valid_q && head_ready;
 
-  // Every job before the take pointer has been taken or aborted, so the first live entry at or
-  // after it is the oldest job still to be offered. It is found in the cycle, because a cycle
-  // with ctl_job_valid low would let a port with no job discard a start beat.
+  // every job before the take pointer was taken or aborted, so the first live entry from it is the
+  // oldest job to offer. It is found in the cycle, because a port with no job discards a start
+  // beat while ctl_job_valid is low.
   wire [DEPTH-1:0] entry_live = entry_valid_q & ~entry_taken_q & ~entry_retired_q;
   reg [DEPTH-1:0] live_rotated;
   reg [PTR_W-1:0] live_offset;
