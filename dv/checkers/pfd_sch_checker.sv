@@ -994,7 +994,7 @@ module pfd_sch_flush_checker (
 
   flush_not_cut :
   assert property (@(posedge clk) disable iff (!rst_n) !sch_flush && run != 0 |-> run == PFD_FLUSH_CYCLES)
-  else $error("%m: sch_flush high for %0d cycles", run);
+  else $error("%m: sch_flush high for %0d cycles", $sampled(run));
 
   flush_only_idle :
   assert property (@(posedge clk) disable iff (!rst_n) sch_flush && run == 0 |-> dec_bits_idle && $past(dec_bits_idle))
@@ -1015,13 +1015,13 @@ module pfd_sch_flush_checker (
 
   retired_before_release :
   assert property (@(posedge clk) disable iff (!rst_n) !proc_clear && clear_q |-> retired == 1)
-  else $error("%m: flushed job left with %0d retirements", retired);
+  else $error("%m: flushed job left with %0d retirements", $sampled(retired));
 
   retire_failed :
   assert property (@(posedge clk) disable iff (!rst_n) proc_clear && retire_bound |=>
       sch_retire_valid && (sch_retire_code == 4'(PFD_ST_ABORTED) || sch_retire_code == 4'(PFD_ST_WATCHDOG) ||
       sch_retire_code == 4'(PFD_ST_PARITY)))
-  else $error("%m: flushed job retired with code %0d", sch_retire_code);
+  else $error("%m: flushed job retired with code %0d", $sampled(sch_retire_code));
 
   retire_bound_held :
   assert property (@(posedge clk) disable iff (!rst_n) proc_clear && retired == 0 |-> elapsed <= FlushBound)
