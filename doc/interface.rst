@@ -317,17 +317,17 @@ its limit. A change of TIMEOUT or WATCHDOG restarts that counter, and while a li
 counter stays at zero.
 
 A flush ends the job wherever its pipeline stands, so a job that is stuck (for example behind a
-decoder that never reports a block) is recovered without a reset. No packet of the job starts
-later than 8 cycles after its first failure, as stated under Bit packets, and a packet already on
-``m_axis_bits`` is completed. Once it has left, every transform, pass, gather and decode of the job is abandoned,
-its sample and estimate slots are released and it retires. The job retires (``c_retire`` of
-status word 3) no later than 16 cycles after the expiry, or 16 cycles after the last word of the
-packet in flight is taken, whichever is later. Its CRC and iteration fields hold the decisions
-made before the expiry, and its pivot field the clamps of its last frequency pass, or zero when it
-had none. The permutation banks, the trellis tables and the blocks received for later jobs are
-kept. The processing of the next job begins after the flushed job has retired, and that job is
-decoded exactly as after a job that ended normally, within the same cycle targets. The outcome of requests that arrive during
-a flush is given under Ordering.
+decoder that never reports a block) is recovered without a reset. No packet of the job starts later
+than 8 cycles after its first failure, as stated under Bit packets, and a packet already on
+``m_axis_bits`` is completed. Once it has left, every transform, pass, gather and decode of the job
+is abandoned, its sample and estimate slots are released and it retires. The job retires
+(``c_retire`` of status word 3) no later than 16 cycles after the expiry, or 16 cycles after the
+last word of the packet in flight is taken, whichever is later. Its CRC and iteration fields hold
+the decisions made before the expiry, and its pivot field the clamps of its last frequency pass, or
+zero when it had none. The permutation banks, the trellis tables and the blocks received for later
+jobs are kept. The processing of the next job begins after the flushed job has retired, and that job
+is decoded as after a job that ended normally, within the same cycle targets. The outcome of
+requests that arrive during a flush is given under Ordering.
 
 A job's status is its first failure. An abort or a timeout of a job that is still receiving
 decides its status at once, whatever its ports have seen. Otherwise its reception ends MALFORMED

@@ -74,8 +74,10 @@ Weaknesses
 - A job flushed by the processing watchdog retires only after its packet in flight has left on
   ``m_axis_bits``, because a started packet must end with ``tlast``. While ``m_axis_bits`` stays
   stalled, the job does not retire and the next job waits.
-- The flush sequence of ``pfd_sch`` (its length, its start only while ``dec_bits_idle`` is high,
-  one retirement per flushed job within 16 cycles of the expiry, and no request after the expiry)
-  is checked by assertions of the ``pfd_sch`` checker in simulation only. No proof covers it.
+- The flush sequence of ``pfd_sch`` is checked by assertions of the ``pfd_sch`` checker in
+  simulation only (its length, its start only while ``dec_bits_idle`` is high, one retirement per
+  flushed job within 16 cycles of the expiry when no packet is pending or in flight, and no request
+  after the expiry). No proof covers it, and in the top-level tests only a job stalled by
+  ``m_axis_bits`` in its drain is flushed.
 - The mutant table holds 29 rows, because the line of M12 (``pfd_ilv_build``) is gone with the
   new permutation banks. No row has been drawn to replace it.

@@ -974,21 +974,21 @@ destination queue of ``pfd_sch_spectra`` is emptied by popping one entry a cycle
 results and iterations and the pivot count are kept for the record, and so are the buffer contents.
 The sequencer then steps through the flush as below.
 
-========== =========================================================================================
+========== ======================================================================================
 cycle      step
-========== =========================================================================================
+========== ======================================================================================
 E          the watchdog counter reaches ``ctl_proc_timeout``
 E + 1      failure recorded (WATCHDOG unless the job failed before), ``proc_clear`` high
 E + 2      ``sch_dec_drop`` when the expiry is the first failure, the sequencer halts
 E + 5      ``dec_bits_idle`` is looked at from this cycle on until it is high
-F          first of the ``PFD_FLUSH_CYCLES`` cycles of ``sch_flush``, the cycle after ``dec_bits_idle``
-           was seen high
-F + 7      last cycle of ``sch_flush``, the job finishes with its code and its sample slot is released
-           if it is still held
+F          first of the ``PFD_FLUSH_CYCLES`` cycles of ``sch_flush``, the cycle after
+           ``dec_bits_idle`` was seen high
+F + 7      last cycle of ``sch_flush``, the job finishes with its code and its sample slot is
+           released if it is still held
 F + 8      the estimate slot is freed and the job leaves the ring
 F + 9      ``sch_retire_valid``
 F + 10     ``proc_clear`` low, the next job may begin
-========== =========================================================================================
+========== ======================================================================================
 
 With ``dec_bits_idle`` high throughout, ``F`` is ``E + 6`` and the job retires at ``E + 15``. The
 units' registered copies of ``sch_flush`` are high from ``F + 1`` to ``F + 8``, so a late ``perr``
