@@ -840,8 +840,9 @@ module pfd_sch_spectra_env_checker (
   assert property (@(posedge clk) disable iff (!rst_n) fft_fwd_valid && !running |-> fft_fwd_addr == 9'd0 && waiting != 0)
   else $error("%m: forward output begins at beat %0d or without a started transform", fft_fwd_addr);
 
+  // fft_fwd_last counts only with fft_fwd_valid, which a flush masks
   fwd_last_at_511 :
-  assert property (@(posedge clk) disable iff (!rst_n) fft_fwd_last == (fft_fwd_valid && fft_fwd_addr == 9'd511))
+  assert property (@(posedge clk) disable iff (!rst_n) fft_fwd_valid |-> fft_fwd_last == (fft_fwd_addr == 9'd511))
   else $error("%m: forward last flag at beat %0d", fft_fwd_addr);
 
   push_stream_exists :

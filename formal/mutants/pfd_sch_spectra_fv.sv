@@ -184,7 +184,9 @@ module pfd_sch_spectra_fv (
       end else if (fft_fwd_valid) begin
         assume (fft_fwd_addr == '0 && waiting_q != '0);
       end
-      assume (fft_fwd_last == (fft_fwd_valid && fft_fwd_addr == LastBeat));
+      if (fft_fwd_valid) begin
+        assume (fft_fwd_last == (fft_fwd_addr == LastBeat));
+      end
       // a stream gets a new transform only after the previous one is in its buffer
       if (fwd_push) begin
         assume (fwd_push_stream < 4'(Streams));
