@@ -99,3 +99,8 @@ Weaknesses
   behind aborted ones, and ``top-abort-start-beats``, which is to show it at the ports, is not in
   the suite yet. The queue's pick has not been through synthesis, so its timing rests on an
   estimate (``doc/microarchitecture.rst``, pfd_ctl).
+- The flush sequence of ``pfd_sch`` is checked by assertions of the ``pfd_sch`` checker in
+  simulation only (its length, its start only while ``dec_bits_idle`` is high, one retirement per
+  flushed job within 16 cycles of the expiry when no packet is pending or in flight, and no request
+  after the expiry). No proof covers it, and in the top-level tests only a job stalled by
+  ``m_axis_bits`` in its drain is flushed.
