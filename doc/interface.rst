@@ -301,7 +301,9 @@ its first iteration runs that one. The job retires once the users of its iterati
 decoded and no packet of it is pending or in flight. No packet of the job starts after the abort,
 as stated under Bit packets. With 8 users on 4 antennas the job retires no more than 12,000 cycles
 after the ABORT write is answered, plus the time that ``m_axis_bits`` takes to accept the packet in
-flight and any wait for a permutation bank build or rebuild.
+flight and any wait for a permutation bank build or rebuild. A job that makes no progress after the
+abort is recovered by the processing watchdog instead, and retires no later than WATCHDOG plus 16
+cycles after its last progress. With WATCHDOG at zero such a job is not recovered.
 
 The input watchdog runs while TIMEOUT is not zero. Its counter serves the oldest bound job whose
 reception has not ended. It restarts when a job becomes that job, in every cycle in which a port
@@ -316,13 +318,17 @@ running after the job has failed by an abort or a parity error. Its counter rest
 job's processing begins and in every cycle in which the job makes progress: a frequency pass
 position, an output beat of the forward or the inverse transform, a gather beat, a decoded block,
 or a word taken on ``m_axis_bits``. When the counter reaches WATCHDOG, the job is flushed, and it
-fails with WATCHDOG unless it has failed before. In normal operation progress pauses for up to the
-rebuild of a permutation bank (4,356 cycles) and about 1,200 cycles at the end of a user's decode,
-so WATCHDOG should not be set below 8,192.
+fails with WATCHDOG unless it has failed before. A stall of ``m_axis_bits`` is no progress, so a job
+whose packets are held back for WATCHDOG cycles is flushed and its packets not yet started are
+dropped. In normal operation progress pauses for about 1,200 cycles at the end of a user's decode
+and for every permutation bank build or rebuild that runs ahead of one that the job waits for (4,356
+cycles each), so WATCHDOG must exceed 1,200 cycles plus 4,356 for each such build and the longest
+stall that the receiver of ``m_axis_bits`` may apply. WATCHDOG should not be set below 8,192.
 
 Each watchdog expires in the cycle in which its counter, counting from zero at its restart, equals
 its limit. A change of TIMEOUT or WATCHDOG restarts that counter, and while a limit is zero its
-counter stays at zero.
+counter stays at zero. The processing watchdog does not expire again for a job that is being
+flushed, and a write of WATCHDOG during the flush, zero included, does not stop it.
 
 A flush ends the job wherever its pipeline stands, so a job that is stuck (for example behind a
 decoder that never reports a block) is recovered without a reset. No packet of the job starts later
@@ -332,10 +338,20 @@ is abandoned, its sample and estimate slots are released and it retires. The job
 (``c_retire`` of status word 3) no later than 16 cycles after the expiry, or 16 cycles after the
 last word of the packet in flight is taken, whichever is later. Its CRC and iteration fields hold
 the decisions made before the expiry, and its pivot field the clamps of its last frequency pass, or
-zero when it had none. The permutation banks, the trellis tables and the blocks received for later
+zero when it had none. A pass cut short by the expiry counts the clamps of the positions solved up
+to the expiry. The permutation banks, the trellis tables and the blocks received for later
 jobs are kept. The processing of the next job begins after the flushed job has retired, and that job
-is decoded as after a job that ended normally, within the same cycle targets. The outcome of
-requests that arrive during a flush is given under Ordering.
+is decoded as after a job that ended normally. The cycles that it waits for the flushed job count in
+its word 3, so at 8 users and 8 iterations, which take about 66,200 cycles from the start of
+processing, it stays within 70,000 cycles only when the flushed job retires within about 3,800
+cycles of the next job's last input beat. A flush lasts from the expiry to the retirement. The
+outcome of requests that arrive during it is given under Ordering. Parity errors seen during a
+flush are not reported (IRQ_STATUS bit 3 is not set for them), although a damaged direction of a
+permutation bank is still marked and rebuilt. An expiry within 4 cycles of the retirement that the
+job would have had without it may leave the job with its own code and no flush.
+
+The flush does not reach the bit packer. A packet in flight must end with ``tlast`` and the flush
+waits for it, so a packer that is itself stuck is not recovered without a reset.
 
 A job's status is its first failure. An abort or a timeout of a job that is still receiving
 decides its status at once, whatever its ports have seen. Otherwise its reception ends MALFORMED
@@ -346,8 +362,9 @@ failure ends OK or CRC. A job that fails before it is processed reports zero in 
 iteration fields. Those of a job that fails while processed hold the users' CRC results and
 iterations at its retirement and the pivot clamps of its last frequency pass.
 
-The counters from CNT_JOBS to CNT_FAILED count from reset, modulo 2^32. CNT_CRC_FAIL and CNT_PIVOT
-are updated when a job retires from processing, a few cycles before its record leaves, and CNT_JOBS,
+The counters from CNT_JOBS to CNT_FAILED count from reset, modulo 2^32. CNT_CRC_FAIL adds the users
+whose CRC failed of each job that retires OK or CRC. CNT_CRC_FAIL and CNT_PIVOT are updated when a
+job retires from processing, a few cycles before its record leaves, and CNT_JOBS,
 CNT_FAILED and the two cycle registers when the last word of a record is taken. CYCLES_LAST and
 CYCLES_MAX are zero after reset.
 

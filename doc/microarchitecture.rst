@@ -97,10 +97,13 @@ stopped by the processing watchdog is flushed, and only while no other job is pr
 the next job's front transform starts only after the flushed job has retired. ``pfd_sch`` raises it
 only while ``dec_bits_idle`` is high after its ``sch_dec_drop``, so no packet is pending or in flight.
 
-Each unit registers ``sch_flush`` once at its boundary. While the registered copy is high, every
-control register of the unit's processing path holds its reset value (valid flags, state machines,
-counters, FIFO and buffer pointers, buffer ownership flags and the job's accumulators) and every
-input of the processing path is ignored. Data registers and RAM contents are left as they are.
+Each unit passes ``sch_flush`` through one register stage at its boundary, which may be replicated
+per submodule to share out the fan-out, so every copy is high in the same cycles. While the copies
+are high, every input of the processing path is ignored and the control registers of the path
+(valid flags, state machines, counters, FIFO and buffer pointers, buffer ownership flags and the
+job's accumulators) go to their reset values. A queue without a clear is emptied by popping one
+entry per cycle, so it must hold no more entries than ``PFD_FLUSH_CYCLES``. Data registers and RAM
+contents are left as they are.
 From the cycle after the registered copy falls, the unit is in the state that reset leaves it in,
 apart from what it keeps, and it drives no beat, request or pulse of the processing path until new
 work arrives. A read issued before the flush may still raise the unit's ``perr`` up to two cycles
@@ -825,8 +828,8 @@ release decisions, and of two released in the same cycle the lower user goes fir
 
 ``sch_dec_drop`` drops every packet released with ``sch_rel_send`` high in an earlier cycle or in
 the same cycle whose header word has not yet been valid on ``m_axis_bits``, and frees its buffer
-at once. A packet whose header word is valid is completed. ``dec_bits_idle`` rises once the
-packet in flight, if any, has left. A header word enters the output FIFO only after the previous
+at once. A packet whose header word is valid is completed. ``dec_bits_idle`` rises in the cycle
+after the last word of the packet in flight, if any, is taken. A header word enters the output FIFO only after the previous
 packet's words have left it, so a dropped packet never has a word there, at the cost of one idle
 cycle between packets on ``m_axis_bits``.
 
