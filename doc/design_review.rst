@@ -3,8 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it, working concrete cases
 through it. A second review of the plan added the cases R-1 to R-5, and a review of the permutation
-banks in one wide macro per bank added PB-1 to PB-4, and a review of the abort and watchdog
-specification added AW-1 to AW-11. Each row gives the failing case, its severity,
+banks in one wide macro per bank added PB-1 to PB-4, a review of the abort and watchdog
+specification added AW-1 to AW-11, and a review of the flush after a processing watchdog expiry
+added FL-1 to FL-11. Each row gives the failing case, its severity,
 the fix now in the specification, and the test or run that covers it.
 A test named as planned has not been written yet.
 
@@ -116,4 +117,44 @@ AW-10   low      A limit written while its counter runs, or a   Expiry at equali
 AW-11   low      A parity error in a builder read of a bank     A builder read with a parity error acts       not covered by a test
                  that the processing job does not use fails     through the bank's damage flags alone and
                  that job with PARITY.                          fails no job.
+FL-1    high     With WATCHDOG at 8,192 a receiver that holds   The specification states that a stall of      top-watchdog-sim (stall
+                 m_axis_bits for 8,192 cycles, or a job that    m_axis_bits is no progress, and that WATCHDOG of m_axis_bits); chained
+                 waits behind three bank builds in a row, is    must exceed 1,200 cycles plus 4,356 for each  builds not covered by a
+                 flushed and its packets are dropped.           build that can run ahead, plus the longest    test
+                                                                stall of m_axis_bits.
+FL-2    medium   A job stuck late in its last iteration with    The next job's wait counts in its word 3, and top-flush-forward-sim,
+                 WATCHDOG at 12,000 retires so late that the    the specification states when it stays within top-flush-decoder-sim,
+                 next job misses 70,000 cycles, which the       70,000 cycles.                                top-flush-inverse-sim,
+                 specification promised.                                                                      top-flush-gather-sim
+FL-3    medium   A control upset in the bit packer keeps        Not fixed. The specification and the known    not covered by a test
+                 dec_bits_idle low, and the flush waits for it  issues state that a stuck packer is not
+                 forever.                                       recovered without a reset.
+FL-4    medium   An expiry in the last cycles before a normal   An expiry within 4 cycles of the retirement   not covered by a test
+                 retirement gives OK one cycle and WATCHDOG the that the job would have had may leave its own
+                 cycle before, which the specification did not  code.
+                 say.
+FL-5    medium   An expiry in the middle of a pass leaves a     The specification states the partial count    not covered by a test
+                 partial pivot count, and CNT_CRC_FAIL skips    and that CNT_CRC_FAIL adds only jobs that
+                 the users of a failed job.                     retire OK or CRC.
+FL-6    medium   A parity error in a bank read during a flush   The specification states that parity errors   not covered by a test
+                 is masked from IRQ_STATUS bit 3.               during a flush are not reported, while a
+                                                                damaged bank direction is still rebuilt.
+FL-7    medium   An aborted job that is stuck never meets the   The abort bound adds the watchdog's recovery, top-flush-abort-sim
+                 12,000-cycle abort bound, and with WATCHDOG at WATCHDOG plus 16 cycles after the last
+                 zero never retires.                            progress, and states that a zero WATCHDOG
+                                                                recovers nothing.
+FL-8    low      Several registered copies of sch_flush per     The rule allows replicated copies and queues  fft-sim, slv-sim,
+                 unit, and queues emptied by popping,           emptied one entry per cycle, no deeper than   map-sim, dec-sim (flush
+                 contradict the rule of one register and reset  the flush.                                    cases)
+                 values while the copy is high.
+FL-9    low      The extent of a flush, a second expiry and a   A flush lasts from the expiry to the          top-flush-abort-sim,
+                 WATCHDOG write during it had no stated         retirement, does not expire again, and a      top-flush-push-sim; a
+                 outcome.                                       WATCHDOG write does not stop it.              WATCHDOG write during a
+                                                                                                              flush is not covered by a
+                                                                                                              test
+FL-10   low      The retirement bound after the last packet     dec_bits_idle rises in the cycle after the    top-watchdog-sim
+                 word rests on an unstated latency of           last word is taken.
+                 dec_bits_idle.
+FL-11   low      The known-issues list named the flush tests as The tests pass and left the list.             make test
+                 failing after the flush was built.
 ======= ======== ============================================== ============================================= =========================

@@ -104,3 +104,6 @@ Weaknesses
   flushed job within 16 cycles of the expiry when no packet is pending or in flight, and no request
   after the expiry). No proof covers it, and in the top-level tests only a job stalled by
   ``m_axis_bits`` in its drain is flushed.
+- The flush after a processing watchdog expiry does not reach the bit packer, because a packet in
+  flight must end with ``tlast``. A packer that is itself stuck keeps ``dec_bits_idle`` low, so the
+  flush waits for it and only reset recovers the block (review finding FL-3).
