@@ -211,6 +211,7 @@ module pfd_sch_slots_fv (
   logic [        Bound-1:0] fail_timeout;
   logic [        Bound-1:0] stop_sent;
   logic [        Bound-1:0] finish_failed;
+  logic [        Bound-1:0] failed_before;
 
   // the estimates framer and pfd_fft serve the oldest bound job they have not reported
   logic [PositionWidth-1:0] est_position;
@@ -264,7 +265,9 @@ module pfd_sch_slots_fv (
 
   // pfd_sch_seq finishes and releases only the head job once its blocks are in, and it releases the
   // sample slot once, no later than it finishes the job. It finishes a job stopped in reception with
-  // the head code, and an aborted job with a failure code. pfd_fft reports only bound jobs.
+  // the head code, and a job aborted before the cycle ahead of its finish with a failure code (an
+  // abort that reaches the sequencer in the cycle of the finish comes too late). pfd_fft reports only
+  // bound jobs.
   always @* begin
     if (rst_n) begin
       assume (!head_finish || (bound_count != '0 && head_ready && !finished[0] &&
@@ -272,7 +275,7 @@ module pfd_sch_slots_fv (
       assume (!head_slot_release || (bound_count != '0 && head_ready && !released[0]));
       assume (!fft_rx_done || fft_any);
       assume (!(head_finish && bound_count != '0 && fail_rx[0]) || finish_code == head_code);
-      assume (!(head_finish && bound_count != '0 && failed[0]) ||
+      assume (!(head_finish && bound_count != '0 && failed_before[0]) ||
           (finish_code != CodeOk && finish_code != CodeCrc));
     end
   end
@@ -308,6 +311,7 @@ module pfd_sch_slots_fv (
       fail_timeout  <= '0;
       stop_sent     <= '0;
       finish_failed <= '0;
+      failed_before <= '0;
     end else begin
       logic [Taken-1:0] invalid_next;
       logic [      4:0] count_next;
@@ -327,6 +331,7 @@ module pfd_sch_slots_fv (
       logic [Bound-1:0] stop_next;
       logic [Bound-1:0] abort_now;
       logic [Bound-1:0] finish_failed_next;
+      logic [Bound-1:0] before_next;
 
       invalid_next  = taken_invalid;
       count_next    = taken_count;
@@ -345,6 +350,7 @@ module pfd_sch_slots_fv (
       timeout_next  = fail_timeout;
       stop_next     = stop_sent;
       finish_failed_next = finish_failed;
+      before_next = failed;
 
       // an abort decides a job still receiving at once, else it is only recorded
       for (int position = 0; position < Bound; position++) begin
@@ -380,7 +386,7 @@ module pfd_sch_slots_fv (
       if (head_finish) begin
         finished_next[0]      = 1'b1;
         code_next[0]          = finish_code;
-        finish_failed_next[0] = failed[0];
+        finish_failed_next[0] = failed_before[0];
       end
 
       // retirement takes the oldest taken job, and the oldest bound one with it
@@ -405,6 +411,7 @@ module pfd_sch_slots_fv (
         timeout_next = timeout_next >> 1;
         stop_next    = stop_next >> 1;
         finish_failed_next = finish_failed_next >> 1;
+        before_next = before_next >> 1;
         bound_next   = bound_next - 1'b1;
       end
 
@@ -424,6 +431,7 @@ module pfd_sch_slots_fv (
           timeout_next[PositionWidth'(bound_next)]  = 1'b0;
           stop_next[PositionWidth'(bound_next)]     = 1'b0;
           finish_failed_next[PositionWidth'(bound_next)] = 1'b0;
+          before_next[PositionWidth'(bound_next)] = 1'b0;
           bound_next                                = bound_next + 1'b1;
         end
       end
@@ -445,6 +453,7 @@ module pfd_sch_slots_fv (
       fail_timeout  <= timeout_next;
       stop_sent     <= stop_next;
       finish_failed <= finish_failed_next;
+      failed_before <= before_next;
     end
   end
 
@@ -633,7 +642,8 @@ module pfd_sch_slots_fv (
             u_jobs.fail_timeout_q[index] == fail_timeout[position] &&
             u_jobs.stop_sent_q[index] == stop_sent[position] &&
             u_jobs.desc_q[index][7:0] == tag[position] && (!fail_timeout[position] || fail_rx[position]) &&
-            (!fail_rx[position] || failed[position]) && (!stop_sent[position] || fail_rx[position]));
+            (!fail_rx[position] || failed[position]) && (!stop_sent[position] || fail_rx[position]) &&
+            (!failed_before[position] || failed[position]));
         reports_in_order :
         assert ((3'(position) < est_served) == est_reported[position] &&
             (3'(position) < fft_served) == fft_reported[position] &&
