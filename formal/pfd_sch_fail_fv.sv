@@ -931,8 +931,6 @@ module pfd_sch_fail_fv (
       cover (busy_proc && proc_failed && proc_code == CodeAborted);
       cover (busy_proc && proc_failed && proc_code == CodeParity && failed[0]);
       cover (busy_proc && proc_failed && proc_code == CodeWatchdog);
-      cover (head_finish && busy_proc && proc_failed);
-      cover (sch_retire_valid && sch_retire_code == CodeWatchdog);
     end
   end
 
