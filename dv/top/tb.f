@@ -8,6 +8,7 @@ dv/checkers/pfd_ilv_checker.sv
 dv/checkers/pfd_ram_flip.sv
 dv/checkers/pfd_formal_props.sv
 dv/checkers/pfd_sch_proof_props.sv
+dv/checkers/pfd_ilv_proof_props.sv
 dv/top/pfd_top_checker.sv
 dv/top/tb_top_taps.sv
 dv/top/tb_top.sv
