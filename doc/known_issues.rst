@@ -71,5 +71,14 @@ Weaknesses
   taken, but ``ctl_job_valid`` is low for the few cycles in which ``pfd_ctl`` steps over aborted
   queue entries. A start beat that arrives then at a port with no job is discarded with its block.
   No test places a start beat in those cycles.
+- An abort reaches ``pfd_sch_seq`` one cycle after ``pfd_sch_jobs`` records it, so a processed job
+  that finishes in that cycle retires OK or CRC although the abort named it. The fail proof states
+  this exception (``formal/README.rst``).
+- A PERM_COMMIT of a bank that no job names is accepted, and a job pushed while that commit waits
+  behind a rebuild could start a decoder or gather stream on the bank before the commit's build
+  starts. The builder does not look for streams when it starts a commit, and it takes the bank's
+  port from them. The banks proof assumes that no stream starts on a bank with a commit pending,
+  which the assertion ``stream_start_not_loading`` checks in simulation. Whether the time from a
+  push to the job's first decode always exceeds the wait rules this out has not been shown.
 - The mutant table holds 29 rows, because the line of M12 (``pfd_ilv_build``) is gone with the
   new permutation banks. No row has been drawn to replace it.
