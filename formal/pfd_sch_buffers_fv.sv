@@ -286,7 +286,8 @@ module pfd_sch_buffers_fv (
   end
 
 
-  // one word of one stream, chosen freely, and whether the latest transform of the stream has written it
+  // one word of one stream, chosen freely and held, and whether the latest transform of the stream
+  // has written it
   logic [3:0] watch_stream_q;
   logic [7:0] watch_word_q;
   logic word_written_q;

@@ -803,7 +803,7 @@ module pfd_sch_fail_fv (
     end
   end
 
-  // induction strengthening, the job rings and the estimates framer follow the reference
+  // induction strengthening, the job rings follow the reference
   logic [4:0] taken_bound;
   logic [1:0] owned_twice;
 
