@@ -56,7 +56,7 @@ Weaknesses
   took 122 s on an idle machine and 770 s under heavy load, past ``FORMAL_TIMEOUT``.
 - The binder's prove task (property-directed reachability) reached ``FORMAL_TIMEOUT`` (600 s) in a
   run of ``make -j3 formal`` on a machine with a load average of about 30, where every other task
-  passed. It took 254 s alone at a load of about 16.
+  passed. Run alone it passed in 254 s at a load of about 16 and in 281 s at a load of about 10.
 - The random decoder tables of ``dec-sim`` (``parallel8_*`` and ``parallel16_*``) decode to almost
   all-zero message bits, so their hard-decision and packet checks catch little. Their extrinsic
   checks and the ``qam16_*`` cases carry the test.
