@@ -68,6 +68,10 @@ Weaknesses
   needs about 100 s of processor time, so it took 152 s on a busy machine and 348 s on a heavily
   loaded one, and it can still pass ``FORMAL_TIMEOUT`` under a heavier load. No engine or
   reformulation tried was faster (``formal/README.rst``).
+  took 122 s on an idle machine and 770 s under heavy load, past ``FORMAL_TIMEOUT``.
+- The binder's prove task (property-directed reachability) reached ``FORMAL_TIMEOUT`` (600 s) in a
+  run of ``make -j3 formal`` on a machine with a load average of about 30, where every other task
+  passed. Run alone it passed in 254 s at a load of about 16 and in 281 s at a load of about 10.
 - The random decoder tables of ``dec-sim`` (``parallel8_*`` and ``parallel16_*``) decode to almost
   all-zero message bits, so their hard-decision and packet checks catch little. Their extrinsic
   checks and the ``qam16_*`` cases carry the test.
@@ -107,3 +111,12 @@ Weaknesses
 - The flush after a processing watchdog expiry does not reach the bit packer, because a packet in
   flight must end with ``tlast``. A packer that is itself stuck keeps ``dec_bits_idle`` low, so the
   flush waits for it and only reset recovers the block (review finding FL-3).
+- An abort reaches ``pfd_sch_seq`` one cycle after ``pfd_sch_jobs`` records it, so a processed job
+  that finishes in that cycle retires OK or CRC although the abort named it. The fail proof states
+  this exception (``formal/README.rst``).
+- A PERM_COMMIT of a bank that no job names is accepted, and a job pushed while that commit waits
+  behind a rebuild could start a decoder or gather stream on the bank before the commit's build
+  starts. The builder does not look for streams when it starts a commit, and it takes the bank's
+  port from them. The banks proof assumes that no stream starts on a bank with a commit pending,
+  which the assertion ``stream_start_not_loading`` checks in simulation. Whether the time from a
+  push to the job's first decode always exceeds the wait rules this out has not been shown.
