@@ -1,7 +1,7 @@
   // processing watchdog flush tests, run with +ctl_test=flush-NAME
 
   localparam int FlushWatchdogLimit = 10000;
-  localparam int flush_bound_cycles = 64;
+  localparam int FlushBoundCycles = 16;
   localparam int FlushCycles = 8;
   localparam int FlushStuckBeats = 100;
   localparam int FlushEstimateTail = 256;
@@ -311,7 +311,7 @@
     flush_point = aborting ? "gather" : pushing ? "forward" : point;
     for (int port = 0; port < Ports; port++) flush_start_offered[port] = -1;
     $display("flush test %s: job tag %02x stuck at the %s point, WATCHDOG %0d, bound %0d cycles",
-             point, job_tag[stuck], flush_point, FlushWatchdogLimit, flush_bound_cycles);
+             point, job_tag[stuck], flush_point, FlushWatchdogLimit, FlushBoundCycles);
 
     ctl_expect_processed_failure(stuck, PFD_ST_WATCHDOG, 1'b0);
     if (aborting) ctl_expect_unprocessed(short_job, PFD_ST_ABORTED, 1'b0);
@@ -437,9 +437,9 @@
     $display("MEASURE job tag %02x flushed: expiry at cycle %0d, sch_flush from cycle %0d, retirement +%0d, record +%0d",
              job_tag[stuck], expiry, flush_rise_cycle, retire - expiry,
              status_first_valid[stuck] - expiry);
-    check(retire >= expiry && retire - flight_end <= flush_bound_cycles, $sformatf(
+    check(retire >= expiry && retire - flight_end <= FlushBoundCycles, $sformatf(
           "job tag %02x: retired %0d cycles after the expiry and %0d after its last packet word, bound %0d",
-          job_tag[stuck], retire - expiry, retire - flight_end, flush_bound_cycles));
+          job_tag[stuck], retire - expiry, retire - flight_end, FlushBoundCycles));
     check(flush_rise_cycle > expiry && flush_rise_cycle > job_last_bits[stuck] &&
           flush_rise_cycle < retire, $sformatf(
           "sch_flush rose at cycle %0d, expected after the expiry at %0d and the last packet word at %0d and before the retirement at %0d",
