@@ -8,19 +8,7 @@ is still run, reported as known-failing, and fails the run if it starts to pass.
 Failing tests
 -------------
 
-- ``top-flush-forward-sim``: the flush after a processing watchdog expiry is not built, so the
-  stuck job never retires.
-- ``top-flush-forward-verilator``: the same in the second simulator.
-- ``top-flush-decoder-sim``: the same, with the job stuck at a decoder lane.
-- ``top-flush-decoder-verilator``: the same in the second simulator.
-- ``top-flush-inverse-sim``: the same, with the job stuck at the inverse transform.
-- ``top-flush-inverse-verilator``: the same in the second simulator.
-- ``top-flush-gather-sim``: the same, with the job stuck at the gather.
-- ``top-flush-gather-verilator``: the same in the second simulator.
-- ``top-flush-abort-sim``: the same, with aborts written during the flush.
-- ``top-flush-abort-verilator``: the same in the second simulator.
-- ``top-flush-push-sim``: the same, with a push, reads and start beats during the flush.
-- ``top-flush-push-verilator``: the same in the second simulator.
+None.
 
 Missed targets
 --------------
