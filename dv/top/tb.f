@@ -8,5 +8,6 @@ dv/checkers/pfd_ilv_checker.sv
 dv/checkers/pfd_ram_flip.sv
 dv/checkers/pfd_formal_props.sv
 dv/top/pfd_top_checker.sv
+dv/checkers/pfd_cover_points.sv
 dv/top/tb_top_taps.sv
 dv/top/tb_top.sv
