@@ -50,19 +50,39 @@ $(addprefix lint-,$(UNITS)): lint-%:
 lint-pfd:
 	@$(call lint_build,rtl/pfd.f,pfd_top)
 
-# tests
+# tests; with COVERAGE=1 the Verilator runs also write the coverage files that coverage-report reads
 test:
+	@$(if $(COVERAGE),rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR))
 	@MAKE="$(MAKE)" TEST_JOBS=$(TEST_JOBS) ALL_TESTS="$(TESTS)" dv/run_tests.sh $(TESTS)
+
+# line and branch coverage per unit and the test plan's cover points
+COVERAGE_MIN ?= 90
+COVERAGE_WAIVERS := dv/coverage_waivers.txt
+COVER_PLAN := dv/test_plan.rst
+COVER_CHECKER := dv/checkers/pfd_cover_points.sv
+
+.PHONY: coverage-report
 
 coverage:
 	@test -n "$(strip $(COVERAGE_TESTS))" || { echo "coverage: no test supports coverage yet" >&2; exit 1; }
 	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
-	@MAKE="$(MAKE)" TEST_JOBS=$(TEST_JOBS) COVERAGE=1 dv/run_tests.sh $(COVERAGE_TESTS)
-	@$(VERILATOR_COVERAGE) --write-info $(COVERAGE_DIR)/coverage.info $(COVERAGE_DIR)/*.dat
-	@$(VERILATOR_COVERAGE) --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/*.dat
-	@dv/coverage_summary.sh $(COVERAGE_DIR)/coverage.info rtl/ $(COVERAGE_MIN)
+	@status=0; MAKE="$(MAKE)" TEST_JOBS=$(TEST_JOBS) COVERAGE=1 dv/run_tests.sh $(COVERAGE_TESTS) || status=1; \
+	$(MAKE) --no-print-directory coverage-report || status=1; \
+	exit $$status
 
-COVERAGE_MIN ?= 90
+# every test of COVERAGE_TESTS must have left its file; each check runs even if one before it failed
+coverage-report:
+	@missing=0; for t in $(COVERAGE_TESTS); do \
+		test -s $(COVERAGE_DIR)/$$t.dat || { echo "coverage: $(COVERAGE_DIR)/$$t.dat is missing"; missing=1; }; \
+	done; \
+	status=$$missing; \
+	$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.cov $(COVERAGE_DIR)/*.dat && \
+	$(VERILATOR_COVERAGE) --write-info $(COVERAGE_DIR)/coverage.info $(COVERAGE_DIR)/merged.cov && \
+	$(VERILATOR_COVERAGE) --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.cov > /dev/null || status=1; \
+	python3 dv/coverage_summary.py $(COVERAGE_DIR)/coverage.info $(COVERAGE_WAIVERS) $(COVERAGE_MIN) \
+		--detail $(COVERAGE_DIR)/uncovered.txt || status=1; \
+	python3 dv/cover_points.py $(COVER_PLAN) $(COVER_CHECKER) $(COVERAGE_DIR)/merged.cov || status=1; \
+	exit $$status
 
 # synthesis
 elab:

@@ -1,0 +1,158 @@
+#!/usr/bin/env python3
+# usage: dv/coverage_summary.py INFO WAIVERS MIN_PERCENT [--detail FILE]
+
+import argparse
+import os
+import re
+import sys
+from collections import defaultdict
+
+UNITS = ["fft", "slv", "ic", "map", "ilv", "dec", "ctl", "sch", "common", "top"]
+
+
+def read_file_list(path):
+    names = set()
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("//")[0].split("#")[0].strip()
+            if line and not line.startswith(("+", "-")):
+                names.add(os.path.normpath(line))
+    return names
+
+
+def read_waivers(path):
+    waivers = []
+    problems = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            match = re.match(r"^(\S+?)(?::(\d+)(?:-(\d+))?)?\s+(.*)$", line)
+            if not match or not match.group(4).strip():
+                problems.append(f"{path}:{number}: an exclusion needs a path and a reason")
+                continue
+            name, first, last, reason = match.groups()
+            if not os.path.isfile(name):
+                problems.append(f"{path}:{number}: {name} does not exist")
+                continue
+            first = int(first) if first else 1
+            last = int(last) if last else (first if match.group(2) else 1 << 30)
+            waivers.append((os.path.normpath(name), first, last, reason))
+    return waivers, problems
+
+
+def unit_of(name):
+    parts = name.split("/")
+    if len(parts) >= 3 and parts[0] == "rtl" and parts[1] in UNITS:
+        return parts[1]
+    return None
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("info")
+    parser.add_argument("waivers")
+    parser.add_argument("minimum", type=float)
+    parser.add_argument("--detail", help="write the uncovered lines and branches here")
+    args = parser.parse_args()
+
+    macros = read_file_list("rtl/macros_sim.f") if os.path.isfile("rtl/macros_sim.f") else set()
+    waivers, problems = read_waivers(args.waivers)
+    used = set()
+
+    def waived(name, line):
+        for index, (path, first, last, _) in enumerate(waivers):
+            if path == name and first <= line <= last:
+                used.add(index)
+                return True
+        return False
+
+    lines = defaultdict(dict)
+    branches = defaultdict(dict)
+    current = None
+    with open(args.info) as handle:
+        for raw in handle:
+            raw = raw.strip()
+            if raw.startswith("SF:"):
+                name = os.path.normpath(os.path.relpath(raw[3:]))
+                current = name if unit_of(name) and name not in macros else None
+            elif current is None:
+                continue
+            elif raw.startswith("DA:"):
+                line, count = raw[3:].split(",")[:2]
+                line = int(line)
+                if not waived(current, line):
+                    lines[current][line] = max(lines[current].get(line, 0), int(count))
+            elif raw.startswith("BRDA:"):
+                line, block, branch, count = raw[5:].split(",")[:4]
+                line = int(line)
+                if not waived(current, line):
+                    key = (line, block, branch)
+                    taken = 0 if count == "-" else int(count)
+                    branches[current][key] = max(branches[current].get(key, 0), taken)
+
+    for index, (path, first, last, _) in enumerate(waivers):
+        if index not in used:
+            problems.append(f"{args.waivers}: {path}:{first} excludes nothing that was measured")
+
+    if not lines:
+        print("coverage: no RTL line was measured")
+        return 1
+
+    per_unit = {unit: [0, 0, 0, 0] for unit in UNITS}
+    detail = []
+    print(f"{'file':<44} {'lines':>18} {'branches':>18}")
+    for name in sorted(set(lines) | set(branches)):
+        hit_lines = sum(1 for count in lines[name].values() if count > 0)
+        hit_branches = sum(1 for count in branches[name].values() if count > 0)
+        total = per_unit[unit_of(name)]
+        total[0] += hit_lines
+        total[1] += len(lines[name])
+        total[2] += hit_branches
+        total[3] += len(branches[name])
+        print(f"{name:<44} {percent(hit_lines, len(lines[name])):>18} "
+              f"{percent(hit_branches, len(branches[name])):>18}")
+        for line, count in sorted(lines[name].items()):
+            if count == 0:
+                detail.append(f"{name}:{line}: line not run")
+        for (line, block, branch), count in sorted(branches[name].items()):
+            if count == 0:
+                detail.append(f"{name}:{line}: branch {block}.{branch} not taken")
+
+    print()
+    failed = False
+    for unit in UNITS:
+        hit_lines, all_lines, hit_branches, all_branches = per_unit[unit]
+        if all_lines == 0:
+            print(f"{unit:<8} no line measured")
+            failed = True
+            continue
+        line_share = 100.0 * hit_lines / all_lines
+        branch_share = 100.0 * hit_branches / all_branches if all_branches else 100.0
+        low = line_share < args.minimum or branch_share < args.minimum
+        failed = failed or low
+        print(f"{unit:<8} lines {percent(hit_lines, all_lines):>18}  branches "
+              f"{percent(hit_branches, all_branches):>18}  {'BELOW' if low else 'ok'}")
+
+    totals = [sum(values[i] for values in per_unit.values()) for i in range(4)]
+    print(f"{'total':<8} lines {percent(totals[0], totals[1]):>18}  branches "
+          f"{percent(totals[2], totals[3]):>18}  (required {args.minimum:g}% per unit)")
+
+    if args.detail:
+        with open(args.detail, "w") as handle:
+            handle.write("\n".join(detail) + "\n")
+        print(f"uncovered lines and branches: {args.detail}")
+
+    for problem in problems:
+        print(problem)
+    return 1 if failed or problems else 0
+
+
+def percent(hit, total):
+    share = 100.0 * hit / total if total else 100.0
+    return f"{share:5.1f}% ({hit}/{total})"
+
+
+if __name__ == "__main__":
+    sys.exit(main())

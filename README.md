@@ -75,17 +75,21 @@ What runs today, bit-exact against the bit-true model in both simulators:
 - `doc/design_review.rst`: findings of the plan reviews and the tests that cover them.
 - `include/pfd_regs.h`: the register header for software.
 - `formal/README.rst`: the proofs, their depths and results.
+- `dv/test_plan.rst`: the features, the tests that check them, and the cover points.
 - `dv/model/README.rst`, `dv/top/README.rst` and `dv/ber/README.rst`: the reference models, the
   top-level testbench and the BER comparison.
 - `tools/README.rst`: which tool runs each step, and their versions.
 
 ## Building and testing
 
-The test command is
+CI runs `.ci/run`, which runs
 
 ```
-make lint test elab mutants
+make lint test elab mutants coverage-report formal
 ```
+
+in three lanes side by side, with the tests' Verilator runs measuring coverage
+(`dv/README.rst`).
 
 `make lint` runs Verilator and slang on each unit and on the whole design, `make test` runs the
 unit and top-level testbenches in both simulators, the model self-checks and a short BER
@@ -94,9 +98,11 @@ loops and undriven or multiply driven nets, and `make mutants` applies the delib
 faults of `dv/mutants/mutants.tsv` to copies of the tree for the units listed in
 `dv/mutants/enabled_units.txt` and requires the named test to catch each one, or a proof, by the
 equivalence checker or by a formal miter of the changed module against the original, that the
-change is equal to the original. `make synth`, `make ber`, `make ber-qam`,
-`make formal` and `make coverage` run outside that command. The models need Python 3
-with numpy and scipy.
+change is equal to the original. `make coverage-report` reads the coverage of the tests and
+requires 90% of the lines and branches of each unit and every cover point of the test plan
+(`dv/test_plan.rst`), and `make formal` runs the proofs. `make coverage` runs the tests for
+coverage alone. `make synth`, `make ber` and `make ber-qam` run outside CI. The models need
+Python 3 with numpy and scipy.
 
 ## Results
 
