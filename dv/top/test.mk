@@ -95,7 +95,7 @@ top_vectors = mkdir -p $(TOP_VECTORS) && flock $(TOP_VECTORS)/$(1).lock sh -c '\
 # one model of the testbench serves every top-level test in the second simulator
 top_verilator_build = mkdir -p $(TOP_VERILATOR_DIR) && flock $(TOP_VERILATOR_DIR)/build.lock sh -c '\
 	if [ -x $(TOP_VERILATOR_OBJ)/Vtb_top ] && [ -z "$$(find rtl dv/top dv/checkers -type f -newer $(TOP_VERILATOR_OBJ)/Vtb_top)" ]; then exit 0; fi; \
-	$(SIM_VERILATOR) $(VERILATOR_COVERAGE_BUILD) -j $(NPROC) +1364-2005ext+v --top-module tb_top \
+	$(SIM_VERILATOR) $(VERILATOR_COVERAGE_BUILD) -j $(VERILATOR_JOBS) +1364-2005ext+v --top-module tb_top \
 		-Mdir $(TOP_VERILATOR_OBJ) -f dv/top/tb.f > $(TOP_VERILATOR_DIR)/build$(if $(COVERAGE),_cov).log 2>&1 || \
 		{ cat $(TOP_VERILATOR_DIR)/build$(if $(COVERAGE),_cov).log; exit 1; }'
 
