@@ -79,7 +79,7 @@ coverage-report:
 	$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.cov $(COVERAGE_DIR)/*.dat && \
 	$(VERILATOR_COVERAGE) --write-info $(COVERAGE_DIR)/coverage.info $(COVERAGE_DIR)/merged.cov && \
 	$(VERILATOR_COVERAGE) --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.cov > /dev/null || status=1; \
-	python3 dv/coverage_summary.py $(COVERAGE_DIR)/coverage.info $(COVERAGE_WAIVERS) $(COVERAGE_MIN) \
+	python3 dv/coverage_summary.py $(COVERAGE_DIR)/merged.cov $(COVERAGE_WAIVERS) $(COVERAGE_MIN) \
 		--detail $(COVERAGE_DIR)/uncovered.txt || status=1; \
 	python3 dv/cover_points.py $(COVER_PLAN) $(COVER_CHECKER) $(COVERAGE_DIR)/merged.cov || status=1; \
 	exit $$status

@@ -1,5 +1,7 @@
 #!/usr/bin/env python3
-# usage: dv/coverage_summary.py INFO WAIVERS MIN_PERCENT [--detail FILE]
+# usage: dv/coverage_summary.py DAT WAIVERS MIN_PERCENT [--detail FILE]
+# Reads Verilator's merged coverage file. A line counts once, however many instances run it, and so
+# does a branch (an if, else, conditional or case arm); the lcov file counts each instance apart.
 
 import argparse
 import os
@@ -7,6 +9,7 @@ import re
 import sys
 from collections import defaultdict
 
+POINT = re.compile(r"^C '(.*)' (\d+)$")
 UNITS = ["fft", "slv", "ic", "map", "ilv", "dec", "ctl", "sch", "common", "top"]
 
 
@@ -42,6 +45,15 @@ def read_waivers(path):
     return waivers, problems
 
 
+def fields(text):
+    result = {}
+    for item in text.split("\x01"):
+        if "\x02" in item:
+            key, value = item.split("\x02", 1)
+            result[key] = value
+    return result
+
+
 def unit_of(name):
     parts = name.split("/")
     if len(parts) >= 3 and parts[0] == "rtl" and parts[1] in UNITS:
@@ -51,7 +63,7 @@ def unit_of(name):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("info")
+    parser.add_argument("dat")
     parser.add_argument("waivers")
     parser.add_argument("minimum", type=float)
     parser.add_argument("--detail", help="write the uncovered lines and branches here")
@@ -70,27 +82,29 @@ def main():
 
     lines = defaultdict(dict)
     branches = defaultdict(dict)
-    current = None
-    with open(args.info) as handle:
+    with open(args.dat, encoding="latin-1") as handle:
         for raw in handle:
-            raw = raw.strip()
-            if raw.startswith("SF:"):
-                name = os.path.normpath(os.path.relpath(raw[3:]))
-                current = name if unit_of(name) and name not in macros else None
-            elif current is None:
+            match = POINT.match(raw.rstrip("\n"))
+            if not match:
                 continue
-            elif raw.startswith("DA:"):
-                line, count = raw[3:].split(",")[:2]
-                line = int(line)
-                if not waived(current, line):
-                    lines[current][line] = max(lines[current].get(line, 0), int(count))
-            elif raw.startswith("BRDA:"):
-                line, block, branch, count = raw[5:].split(",")[:4]
-                line = int(line)
-                if not waived(current, line):
-                    key = (line, block, branch)
-                    taken = 0 if count == "-" else int(count)
-                    branches[current][key] = max(branches[current].get(key, 0), taken)
+            point = fields(match.group(1))
+            name = os.path.normpath(point.get("f", ""))
+            if not unit_of(name) or name in macros:
+                continue
+            count = int(match.group(2))
+            line = int(point.get("l", "0"))
+            if point.get("t") not in ("line", "branch"):
+                continue
+            arm = point.get("t") == "branch" or point.get("o") == "case"
+            if arm and not waived(name, line):
+                key = (line, point.get("n", ""), point.get("o", ""))
+                branches[name][key] = branches[name].get(key, 0) + count
+            # the lines of an arm belong to its branch point
+            for part in point.get("S", str(line)).split(","):
+                first, _, last = part.partition("-")
+                for number in range(int(first), int(last or first) + 1):
+                    if not waived(name, number):
+                        lines[name][number] = lines[name].get(number, 0) + count
 
     for index, (path, first, last, _) in enumerate(waivers):
         if index not in used:
@@ -116,9 +130,9 @@ def main():
         for line, count in sorted(lines[name].items()):
             if count == 0:
                 detail.append(f"{name}:{line}: line not run")
-        for (line, block, branch), count in sorted(branches[name].items()):
+        for (line, point, arm), count in sorted(branches[name].items()):
             if count == 0:
-                detail.append(f"{name}:{line}: branch {block}.{branch} not taken")
+                detail.append(f"{name}:{line}: {arm} arm not taken (point {point})")
 
     print()
     failed = False
