@@ -18,7 +18,9 @@ def read_file_list(path):
     with open(path) as handle:
         for line in handle:
             line = line.split("//")[0].split("#")[0].strip()
-            if line and not line.startswith(("+", "-")):
+            if line.startswith("-f "):
+                names |= read_file_list(line[3:].strip())
+            elif line and not line.startswith(("+", "-")):
                 names.add(os.path.normpath(line))
     return names
 
@@ -105,6 +107,12 @@ def main():
                 for number in range(int(first), int(last or first) + 1):
                     if not waived(name, number):
                         lines[name][number] = lines[name].get(number, 0) + count
+
+    # a design file that no test compiled is not covered at all
+    for name in sorted(read_file_list("rtl/pfd.f") - macros):
+        whole = any(path == name and first == 1 and last == 1 << 30 for path, first, last, _ in waivers)
+        if name.endswith(".v") and unit_of(name) and name not in lines and not whole:
+            problems.append(f"{name} was not measured by any test")
 
     for index, (path, first, last, _) in enumerate(waivers):
         if index not in used:
