@@ -8,7 +8,8 @@ module pfd_cover_port #(
     input logic [TUSER_W-1:0] tuser,
     input logic               tlast,
     input logic [       31:0] expected_beats,
-    output logic              start_beat
+    output logic              start_beat,
+    output logic [       5:0] events
 );
 
   localparam int CountW = 32;
@@ -63,23 +64,10 @@ module pfd_cover_port #(
     end
   end
 
-  cover_short_by_last :
-  cover property (@(posedge clk) disable iff (!rst_n) ends_short);
-
-  cover_cut_by_start :
-  cover property (@(posedge clk) disable iff (!rst_n) cut);
-
-  cover_long_block :
-  cover property (@(posedge clk) disable iff (!rst_n) ends_long);
-
-  cover_bad_check :
-  cover property (@(posedge clk) disable iff (!rst_n) bad_start);
-
-  cover_resynchronized :
-  cover property (@(posedge clk) disable iff (!rst_n) ends_exact && after_error);
-
-  cover_backpressure :
-  cover property (@(posedge clk) disable iff (!rst_n) tvalid && !tready);
+  // short, cut, long, bad check, resynchronized, backpressure
+  assign events = {
+    tvalid && !tready, ends_exact && after_error, bad_start, ends_long, cut, ends_short
+  };
 
 endmodule
 
@@ -206,10 +194,34 @@ module pfd_cover_points (
     end
   end
 
-  for (genvar code = 0; code <= 8; code++) begin : g_code
-    cover_status_code :
-    cover property (@(posedge clk) disable iff (!rst_n) status_first && status_code == code);
-  end
+  // each point is written out by hand, because the second simulator counts the cover points of
+  // all generate iterations, and of all instances of a module, as one point
+  cover_status_ok :
+  cover property (@(posedge clk) disable iff (!rst_n) status_first && status_code == 4'd0);
+
+  cover_status_crc :
+  cover property (@(posedge clk) disable iff (!rst_n) status_first && status_code == 4'd1);
+
+  cover_status_invalid :
+  cover property (@(posedge clk) disable iff (!rst_n) status_first && status_code == 4'd2);
+
+  cover_status_aborted :
+  cover property (@(posedge clk) disable iff (!rst_n) status_first && status_code == 4'd3);
+
+  cover_status_malformed :
+  cover property (@(posedge clk) disable iff (!rst_n) status_first && status_code == 4'd4);
+
+  cover_status_missing :
+  cover property (@(posedge clk) disable iff (!rst_n) status_first && status_code == 4'd5);
+
+  cover_status_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) status_first && status_code == 4'd6);
+
+  cover_status_watchdog :
+  cover property (@(posedge clk) disable iff (!rst_n) status_first && status_code == 4'd7);
+
+  cover_status_parity :
+  cover property (@(posedge clk) disable iff (!rst_n) status_first && status_code == 4'd8);
 
   cover_pivot_field :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -455,22 +467,43 @@ module pfd_cover_points (
     completed && !all_qpsk && !all_qam && all_cap_eight);
 
   // a user stops on its CRC after k iterations, before its cap (or at the eighth)
-  for (genvar k = 1; k <= 8; k++) begin : g_iteration
-    logic stops;
+  logic [8:1] stops;
 
-    always_comb begin
-      stops = 1'b0;
+  always_comb begin
+    stops = '0;
+    for (int k = 1; k <= 8; k++) begin
       for (int u = 0; u < Users; u++) begin
-        if (active[u] && sch_retire_crc[u] && sch_retire_iters[4*u+:4] == k &&
-            (k == 8 || oldest[UserField+UserW*u+:4] > k)) begin
-          stops = 1'b1;
+        if (active[u] && sch_retire_crc[u] && sch_retire_iters[4*u+:4] == 4'(k) &&
+            (k == 8 || oldest[UserField+UserW*u+:4] > 4'(k))) begin
+          stops[k] = 1'b1;
         end
       end
     end
-
-    cover_early_termination :
-    cover property (@(posedge clk) disable iff (!rst_n) completed && stops);
   end
+
+  cover_early_termination_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) completed && stops[1]);
+
+  cover_early_termination_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) completed && stops[2]);
+
+  cover_early_termination_3 :
+  cover property (@(posedge clk) disable iff (!rst_n) completed && stops[3]);
+
+  cover_early_termination_4 :
+  cover property (@(posedge clk) disable iff (!rst_n) completed && stops[4]);
+
+  cover_early_termination_5 :
+  cover property (@(posedge clk) disable iff (!rst_n) completed && stops[5]);
+
+  cover_early_termination_6 :
+  cover property (@(posedge clk) disable iff (!rst_n) completed && stops[6]);
+
+  cover_early_termination_7 :
+  cover property (@(posedge clk) disable iff (!rst_n) completed && stops[7]);
+
+  cover_early_termination_8 :
+  cover property (@(posedge clk) disable iff (!rst_n) completed && stops[8]);
 
   // metric saturation at both rails
   logic llr_top;
@@ -679,6 +712,11 @@ module pfd_cover_points (
 
   // framing on each input port
   logic [31:0] antenna_beats;
+  logic [5:0] ant0_events;
+  logic [5:0] ant1_events;
+  logic [5:0] ant2_events;
+  logic [5:0] ant3_events;
+  logic [5:0] est_events;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -696,7 +734,8 @@ module pfd_cover_points (
       .tuser         (s_axis_ant0_tuser),
       .tlast         (s_axis_ant0_tlast),
       .expected_beats(antenna_beats),
-      .start_beat    (start_beats[0])
+      .start_beat    (start_beats[0]),
+      .events        (ant0_events)
   );
 
   pfd_cover_port u_ant1 (
@@ -707,7 +746,8 @@ module pfd_cover_points (
       .tuser         (s_axis_ant1_tuser),
       .tlast         (s_axis_ant1_tlast),
       .expected_beats(antenna_beats),
-      .start_beat    (start_beats[1])
+      .start_beat    (start_beats[1]),
+      .events        (ant1_events)
   );
 
   pfd_cover_port u_ant2 (
@@ -718,7 +758,8 @@ module pfd_cover_points (
       .tuser         (s_axis_ant2_tuser),
       .tlast         (s_axis_ant2_tlast),
       .expected_beats(antenna_beats),
-      .start_beat    (start_beats[2])
+      .start_beat    (start_beats[2]),
+      .events        (ant2_events)
   );
 
   pfd_cover_port u_ant3 (
@@ -729,7 +770,8 @@ module pfd_cover_points (
       .tuser         (s_axis_ant3_tuser),
       .tlast         (s_axis_ant3_tlast),
       .expected_beats(antenna_beats),
-      .start_beat    (start_beats[3])
+      .start_beat    (start_beats[3]),
+      .events        (ant3_events)
   );
 
   pfd_cover_port u_est (
@@ -740,8 +782,100 @@ module pfd_cover_points (
       .tuser         (s_axis_est_tuser),
       .tlast         (s_axis_est_tlast),
       .expected_beats(32'(EstimateBeats)),
-      .start_beat    (start_beats[4])
+      .start_beat    (start_beats[4]),
+      .events        (est_events)
   );
+
+  cover_ant0_short_by_last :
+  cover property (@(posedge clk) disable iff (!rst_n) ant0_events[0]);
+
+  cover_ant0_cut_by_start :
+  cover property (@(posedge clk) disable iff (!rst_n) ant0_events[1]);
+
+  cover_ant0_long_block :
+  cover property (@(posedge clk) disable iff (!rst_n) ant0_events[2]);
+
+  cover_ant0_bad_check :
+  cover property (@(posedge clk) disable iff (!rst_n) ant0_events[3]);
+
+  cover_ant0_resynchronized :
+  cover property (@(posedge clk) disable iff (!rst_n) ant0_events[4]);
+
+  cover_ant0_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) ant0_events[5]);
+
+  cover_ant1_short_by_last :
+  cover property (@(posedge clk) disable iff (!rst_n) ant1_events[0]);
+
+  cover_ant1_cut_by_start :
+  cover property (@(posedge clk) disable iff (!rst_n) ant1_events[1]);
+
+  cover_ant1_long_block :
+  cover property (@(posedge clk) disable iff (!rst_n) ant1_events[2]);
+
+  cover_ant1_bad_check :
+  cover property (@(posedge clk) disable iff (!rst_n) ant1_events[3]);
+
+  cover_ant1_resynchronized :
+  cover property (@(posedge clk) disable iff (!rst_n) ant1_events[4]);
+
+  cover_ant1_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) ant1_events[5]);
+
+  cover_ant2_short_by_last :
+  cover property (@(posedge clk) disable iff (!rst_n) ant2_events[0]);
+
+  cover_ant2_cut_by_start :
+  cover property (@(posedge clk) disable iff (!rst_n) ant2_events[1]);
+
+  cover_ant2_long_block :
+  cover property (@(posedge clk) disable iff (!rst_n) ant2_events[2]);
+
+  cover_ant2_bad_check :
+  cover property (@(posedge clk) disable iff (!rst_n) ant2_events[3]);
+
+  cover_ant2_resynchronized :
+  cover property (@(posedge clk) disable iff (!rst_n) ant2_events[4]);
+
+  cover_ant2_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) ant2_events[5]);
+
+  cover_ant3_short_by_last :
+  cover property (@(posedge clk) disable iff (!rst_n) ant3_events[0]);
+
+  cover_ant3_cut_by_start :
+  cover property (@(posedge clk) disable iff (!rst_n) ant3_events[1]);
+
+  cover_ant3_long_block :
+  cover property (@(posedge clk) disable iff (!rst_n) ant3_events[2]);
+
+  cover_ant3_bad_check :
+  cover property (@(posedge clk) disable iff (!rst_n) ant3_events[3]);
+
+  cover_ant3_resynchronized :
+  cover property (@(posedge clk) disable iff (!rst_n) ant3_events[4]);
+
+  cover_ant3_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) ant3_events[5]);
+
+  cover_est_short_by_last :
+  cover property (@(posedge clk) disable iff (!rst_n) est_events[0]);
+
+  cover_est_cut_by_start :
+  cover property (@(posedge clk) disable iff (!rst_n) est_events[1]);
+
+  cover_est_long_block :
+  cover property (@(posedge clk) disable iff (!rst_n) est_events[2]);
+
+  cover_est_bad_check :
+  cover property (@(posedge clk) disable iff (!rst_n) est_events[3]);
+
+  cover_est_resynchronized :
+  cover property (@(posedge clk) disable iff (!rst_n) est_events[4]);
+
+  cover_est_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) est_events[5]);
+
 
 endmodule
 
