@@ -34,7 +34,9 @@ def main():
         declared = {m.group(1) for m in map(CHECKER_NAME.match, handle) if m}
 
     counts = defaultdict(int)
-    for name in files:
+    seen = set()
+    problems = [f"{name} is missing" for name in files if not os.path.isfile(name)]
+    for name in [name for name in files if os.path.isfile(name)]:
         with open(name, encoding="latin-1") as handle:
             for line in handle:
                 match = POINT.match(line.rstrip("\n"))
@@ -45,16 +47,13 @@ def main():
                     continue
                 if point.get("t") in ("line", "branch", "toggle", "expr"):
                     continue
-                scope = point.get("h", "")
-                scope = scope.split("u_cover_points", 1)[-1].lstrip(".")
                 label = point.get("o", "")
-                key = f"{scope}.{label}" if scope else label
+                key = point.get("h", "").split("u_cover_points", 1)[-1].lstrip(".") or label
                 counts[key] += int(match.group(2))
+                seen.add(label)
 
-    problems = []
     if not counts:
         problems.append(f"no cover point of {checker} was found in the coverage files")
-    seen = {key.rsplit(".", 1)[-1] for key in counts}
     for name in sorted(declared - planned):
         problems.append(f"{name} is in {checker} but not in {plan}")
     for name in sorted(planned - declared):
