@@ -19,18 +19,19 @@ Missed targets
 - Timing. ``make synth`` meets 3.0 ns at the slow corner only by the synthesis tool's estimate of
   the layout, with 74 ps to spare. Before repair, the worst path is a row product of the solver in
   ``pfd_slv`` (-366 ps with ideal clocks and wires). No layout has been run.
-- Line and branch coverage has not been measured on the whole design. CI now runs
-  ``make coverage-report`` over its Verilator runs, but no run of every top-level test with
-  coverage has finished yet, so the figures of ``ic``, ``ilv``, ``ctl``, ``sch`` and ``top`` are
-  unknown and the cover points of ``dv/test_plan.rst`` have not been counted. The unit tests alone
-  reach 99.6% or more of the lines and branches of the modules they build in ``slv``, ``map``,
-  ``dec`` and ``common``.
-- The cover points of the flush (``cover_abort_flush`` and the ``cover_flush_*`` and
-  ``cover_drop_bits_stalled`` points) cannot be hit until ``sch_flush`` is driven and the flush
-  tests exist, so ``make coverage-report`` fails until then.
-- The Verilator model of ``tb_top`` with coverage compiles one generated file of about 10 MB for
-  over 25 CPU minutes, and that build is on the path of the test lane of CI. The time of the whole
-  ``.ci/run`` has not been measured.
+- Line and branch coverage has not been measured on the whole design. CI runs
+  ``make coverage-report`` over its Verilator runs, but no run of the top-level tests with
+  coverage has finished yet, so the figures of ``fft``, ``ic``, ``ilv``, ``ctl``, ``sch`` and
+  ``top`` are unknown and the cover points of ``dv/test_plan.rst`` have not been counted. The unit
+  tests alone reach 99.3% or more of the lines and branches of the modules that they build in
+  ``slv``, ``map``, ``dec`` and ``common``.
+- The cover points of the flush (``cover_abort_flush``, the ``cover_flush_*`` points and
+  ``cover_drop_bits_stalled``) cannot be hit until ``sch_flush`` is driven and the flush tests
+  exist, so ``make coverage-report`` fails until then.
+- The Verilator models of ``tb_top`` and ``tb_fft`` with coverage each compile one generated file
+  (about 10 MB for ``tb_top``) for over 30 CPU minutes, and neither build finished within an hour
+  on a loaded machine. The ``tb_top`` build is on the path of the test lane of CI, and the time of
+  the whole ``.ci/run`` has not been measured.
 
 Features not yet built
 ----------------------
