@@ -21,10 +21,11 @@ Missed targets
   ``pfd_slv`` (-366 ps with ideal clocks and wires). No layout has been run.
 - Line and branch coverage has not been measured on the whole design. CI runs
   ``make coverage-report`` over its Verilator runs, but no run of the top-level tests with
-  coverage has finished yet, so the figures of ``fft``, ``ic``, ``ilv``, ``ctl``, ``sch`` and
-  ``top`` are unknown and the cover points of ``dv/test_plan.rst`` have not been counted. The unit
-  tests alone reach 99.3% or more of the lines and branches of the modules that they build in
-  ``slv``, ``map``, ``dec`` and ``common``.
+  coverage has finished yet, so the figures of ``ic``, ``ilv``, ``ctl``, ``sch`` and ``top`` are
+  unknown and the cover points of ``dv/test_plan.rst`` have not been counted. The unit tests alone
+  reach 96% or more of the lines and branches of the modules that they build in ``fft``, ``slv``,
+  ``map``, ``dec`` and ``common``. Of what they miss, the 32-bit age counter of ``pfd_fft_framer``
+  saturates only after 2^32 cycles.
 - The cover points of the flush (``cover_abort_flush``, the ``cover_flush_*`` points and
   ``cover_drop_bits_stalled``) cannot be hit until ``sch_flush`` is driven and the flush tests
   exist, so ``make coverage-report`` fails until then.
