@@ -54,10 +54,12 @@ What runs today, bit-exact against the bit-true model in both simulators:
   end of its iteration, with no packet started after the abort but the one in flight. An input
   watchdog (TIMEOUT) fails a job whose blocks do not start or stop arriving, and a processing
   watchdog (WATCHDOG) fails a job that makes no progress, for example under a stalled
-  `m_axis_bits`.
+  `m_axis_bits`, and flushes it: every processing unit returns to idle, the job retires WATCHDOG
+  within 16 cycles of the expiry or of its last packet word, and the next job runs bit-exact. A
+  job queued behind aborted ones is offered to the framers in the cycle after the abort.
 - 16 permutation banks of either kind in one wide macro each, loaded over AXI4-Lite, with the
   inverse built and checked on commit and a direction damaged by a parity error rebuilt from the
-  other. Two trellis tables of up to 16 states and 8 branches per state with parallel
+  other. STATUS shows a build or rebuild in progress and its bank. Two trellis tables of up to 16 states and 8 branches per state with parallel
   transitions. Writes to a table that a queued or active job uses are refused.
 - Parity on every buffer. A parity error ends the job with status PARITY through the same path as
   an abort.
@@ -82,14 +84,14 @@ What runs today, bit-exact against the bit-true model in both simulators:
 
 ## Building and testing
 
-CI runs `.ci/run`, which runs
+The test command is
 
 ```
-make lint test elab mutants coverage-report formal
+make lint test elab mutants formal
 ```
 
-in three lanes side by side, with the tests' Verilator runs measuring coverage
-(`dv/README.rst`).
+and `.ci/run` runs its steps in three lanes side by side (the tests, the mutants, and lint,
+elaboration and the proofs).
 
 `make lint` runs Verilator and slang on each unit and on the whole design, `make test` runs the
 unit and top-level testbenches in both simulators, the model self-checks and a short BER
@@ -98,11 +100,12 @@ loops and undriven or multiply driven nets, and `make mutants` applies the delib
 faults of `dv/mutants/mutants.tsv` to copies of the tree for the units listed in
 `dv/mutants/enabled_units.txt` and requires the named test to catch each one, or a proof, by the
 equivalence checker or by a formal miter of the changed module against the original, that the
-change is equal to the original. `make coverage-report` reads the coverage of the tests and
+change is equal to the original. `make formal` runs the proofs of `formal/README.rst`.
+`make coverage` runs the Verilator tests with coverage and then `make coverage-report`, which
 requires 90% of the lines and branches of each unit and every cover point of the test plan
-(`dv/test_plan.rst`), and `make formal` runs the proofs. `make coverage` runs the tests for
-coverage alone. `make synth`, `make ber` and `make ber-qam` run outside CI. The models need
-Python 3 with numpy and scipy.
+(`dv/test_plan.rst`). It is not part of CI yet (`doc/known_issues.rst`). `make synth`,
+`make pnr`, `make ber` and `make ber-qam` also run outside CI. The models need Python 3 with
+numpy and scipy.
 
 ## Results
 
