@@ -2023,6 +2023,469 @@
     ctl_records_end();
   endtask
 
+  // start beats of the next live job in the cycles after an abort of the queued jobs ahead of it
+  localparam int CtlStartTimeout = 60000;
+
+  int ctl_start_taken[Ports];
+
+  // Offers the first beat of each chosen port's block of the job at once, so that it is valid from
+  // the next rising edge, and sends with no gaps until every chosen port has taken its start beat.
+  task automatic ctl_offer_start(input int job, input bit antennas, input bit estimates);
+    int saved_gaps = gap_percent;
+    int taken_before[Ports];
+    int waited = 0;
+    bit pending;
+    for (int port = 0; port < Ports; port++) begin
+      if ((port == EstPort) ? estimates : antennas) begin
+        check(port_beats[port].size() == 0 && !in_valid[port], $sformatf(
+              "job tag %02x: input %0d busy when its start beat is due", job_tag[job], port));
+      end
+    end
+    ctl_send_blocks(job, antennas, estimates);
+    gap_percent = 0;
+    for (int port = 0; port < Ports; port++) begin
+      taken_before[port] = port_accepted[port];
+      ctl_start_taken[port] = -1;
+      if ((port == EstPort) ? estimates : antennas) begin
+        in_valid[port] = 1'b1;
+        {in_data[port], in_user[port], in_last[port]} = port_beats[port][0];
+      end
+    end
+    do begin
+      @(negedge clk);
+      waited++;
+      pending = 1'b0;
+      for (int port = 0; port < Ports; port++) begin
+        if ((port == EstPort) ? estimates : antennas) begin
+          if (ctl_start_taken[port] < 0 && port_accepted[port] > taken_before[port]) begin
+            ctl_start_taken[port] = cycle;
+          end
+          if (ctl_start_taken[port] < 0) pending = 1'b1;
+        end
+      end
+    end while (pending && waited < CtlWaitLimit);
+    gap_percent = saved_gaps;
+    check(!pending, $sformatf("job tag %02x: a start beat not taken after %0d cycles", job_tag[job],
+                              waited));
+  endtask
+
+  // The record of the live job and its packets. A job that lost its block ends TIMEOUT and sends
+  // no packet, so the wait ends with the record.
+  task automatic ctl_live_record(input int job);
+    int waited = 0;
+    while (records_got <= job && waited < CtlWaitLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(records_got > job, $sformatf("job tag %02x: no record after %0d cycles", job_tag[job],
+                                       waited));
+    waited = 0;
+    while (job_packets_got[job] < job_packets_expected[job] && waited < QuietCycles) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(job_packets_got[job] == job_packets_expected[job], $sformatf(
+          "job tag %02x: %0d of %0d packets", job_tag[job], job_packets_got[job],
+          job_packets_expected[job]));
+  endtask
+
+  // after the live job's record: it was the last job taken, and after the answer
+  task automatic ctl_start_report(input int job, input int answer, input bit antennas,
+                                  input bit estimates, input string what);
+    string taken = "";
+    for (int port = 0; port < Ports; port++) begin
+      if ((port == EstPort) ? estimates : antennas) begin
+        taken = {taken, $sformatf(" %0d:+%0d", port, ctl_start_taken[port] - answer)};
+      end
+    end
+`ifndef TB_TOP_NO_TAPS
+    check(taken_jobs.size() > 0 && taken_jobs[taken_jobs.size()-1] == job && ctl_take_cycle > answer,
+          $sformatf("%s: job tag %02x not taken after the abort (last take at cycle %0d)", what,
+                    job_tag[job], ctl_take_cycle));
+    $display("MEASURE %s: abort answered at cycle %0d, job tag %02x taken at +%0d, start beats taken at%s",
+             what, answer, job_tag[job], ctl_take_cycle - answer, taken);
+`else
+    $display("MEASURE %s: abort answered at cycle %0d, start beats taken at%s", what, answer, taken);
+`endif
+  endtask
+
+  // Two bound jobs that wait for their blocks and the queued jobs behind them share one tag, and
+  // one ABORT of that tag retires them all. The next job's start beats on the chosen ports are
+  // offered from the cycle after the answer, and the other ports' blocks follow.
+  task automatic ctl_abort_queue_start(input int first, input int live, input bit antennas,
+                                       input string what);
+    int answer;
+    int taken_before = taken_jobs.size();
+    for (int job = first; job <= live; job++) ctl_play_job();
+    repeat (SettleCycles) @(negedge clk);
+`ifndef TB_TOP_NO_TAPS
+    check(taken_jobs.size() == taken_before + 2, $sformatf(
+          "%s: %0d jobs taken of %0d pushed, two bound jobs expected", what,
+          taken_jobs.size() - taken_before, live - first + 1));
+`endif
+    read_expect(AddrStatus, 32'(live - first + 1), 32'h0000_001f, {what, ": jobs before the abort"});
+    ctl_abort(9'(job_tag[first]));
+    answer = ctl_abort_cycle;
+    ctl_offer_start(live, antennas, !antennas);
+    ctl_send_blocks(live, !antennas, antennas);
+    for (int job = first; job < live; job++) ctl_wait_record(job);
+    ctl_live_record(live);
+    ctl_start_report(live, answer, antennas, !antennas, what);
+    ctl_record_irq(1'b1, {"after ", what});
+  endtask
+
+  // Abort of every job, with two bound and the rest queued, then the PUSH of the next job and its
+  // start beats on every port from the cycle after the PUSH is answered.
+  task automatic ctl_abort_all_push_start(input int first, input int live, input string what);
+    int answer;
+    int taken_before = taken_jobs.size();
+    for (int job = first; job < live; job++) ctl_play_job();
+    ctl_play_job(1'b1);
+    repeat (SettleCycles) @(negedge clk);
+`ifndef TB_TOP_NO_TAPS
+    check(taken_jobs.size() == taken_before + 2, $sformatf(
+          "%s: %0d jobs taken of %0d pushed, two bound jobs expected", what,
+          taken_jobs.size() - taken_before, live - first));
+`endif
+    read_expect(AddrStatus, 32'(live - first), 32'h0000_001f, {what, ": jobs before the abort"});
+    ctl_abort(9'h100);
+    answer = ctl_abort_cycle;
+    if (!(register_kind[ctl_line] == LineWrite && register_address[ctl_line] == AddrPush)) begin
+      $fatal(1, "regs.txt line %0d: a PUSH write expected", ctl_line + 1);
+    end
+    write_expect(AddrPush, register_data[ctl_line], 4'hf, RespOkay);
+    ctl_line++;
+    pushes++;
+    ctl_jobs_pushed++;
+    $display("%0d: job %0d pushed %0d cycles after the abort of every job", cycle, pushes,
+             cycle - answer);
+    ctl_offer_start(live, 1'b1, 1'b1);
+    for (int job = first; job < live; job++) ctl_wait_record(job);
+    ctl_live_record(live);
+    ctl_start_report(live, answer, 1'b1, 1'b1, what);
+    ctl_record_irq(1'b1, {"after ", what});
+  endtask
+
+  task automatic ctl_abort_start_test();
+    int tag_antennas = 0;
+    int tag_estimates = 6;
+    int every = 13;
+    int last = 23;
+    if (job_count != 24) $fatal(1, "the start beat test needs a case of 24 jobs");
+    for (int job = 0; job < job_count; job++) begin
+      if (job != tag_estimates - 1 && job != every - 1 && job != last) begin
+        ctl_expect_unprocessed(job, PFD_ST_ABORTED, 1'b1);
+      end
+    end
+
+    // a job that loses its block ends TIMEOUT rather than waiting for it forever
+    ctl_start(CtlRecordIrqs);
+    write_expect(AddrTimeout, 32'(CtlStartTimeout), 4'hf, RespOkay);
+    ctl_abort_queue_start(tag_antennas, tag_estimates - 1, 1'b1,
+                          "three queued jobs aborted by tag, start beats on the antennas");
+    ctl_abort_queue_start(tag_estimates, every - 1, 1'b0,
+                          "four queued jobs aborted by tag, start beat on the estimates port");
+    ctl_abort_all_push_start(every, last, "eight queued jobs aborted with every job, then a push");
+    ctl_records_end();
+  endtask
+
+  // STATUS during a parity rebuild, jobs that wait for it, and table writes meeting it
+  localparam int CtlStatusBuild = 16;
+  localparam int CtlStatusRebuild = 17;
+  localparam int CtlStatusBank = 20;
+  localparam int CtlBitBuild = 4356;
+  localparam int CtlBuildSlack = 32;
+  localparam int CtlReadSlack = 8;
+  localparam int CtlRebuildWait = 4000;
+  localparam int CtlSpareBank = 10;
+  localparam int CtlBitEntries = 2048;
+
+  int ctl_rebuild_first = -1;
+  int ctl_rebuild_last = -1;
+  int ctl_rebuild_cleared = -1;
+  bit ctl_rebuild_overlap = 1'b0;
+
+  // the job watched while it waits: its last metric beat and its first decoder step
+  int ctl_watch_tag = -1;
+  int ctl_watch_metrics = -1;
+  int ctl_watch_step = -1;
+
+`ifndef TB_TOP_NO_TAPS
+  always @(posedge clk) begin
+    if (rst_n && ctl_watch_tag >= 0 && u_taps.current_tag == ctl_watch_tag) begin
+      if (u_dut.map_llr_valid && u_dut.map_llr_last && ctl_watch_metrics < 0) begin
+        ctl_watch_metrics = cycle;
+      end
+      if (|u_dut.ilv_dec_valid && ctl_watch_step < 0) ctl_watch_step = cycle;
+    end
+  end
+`endif
+
+  function automatic int ctl_spare_entry(input int position);
+    return (position * 1237 + 101) % CtlBitEntries;
+  endfunction
+
+  task automatic ctl_status(output logic [31:0] data);
+    logic [1:0] response;
+    axil_read(AddrStatus, data, response);
+    check(response === RespOkay, $sformatf("STATUS read: response %0d", response));
+  endtask
+
+  // until the flipped read has happened
+  task automatic ctl_wait_flip(input int job);
+    int waited = 0;
+    while (ctl_flip_cycle < 0 && waited < CtlWaitLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(ctl_flip_cycle >= 0, $sformatf("job tag %02x: no damaged read after %0d cycles",
+                                         job_tag[job], waited));
+  endtask
+
+  // STATUS polled from the damaged read until it shows the rebuild of the bank
+  task automatic ctl_rebuild_seen(input int bank, input string what);
+    logic [31:0] data;
+    int start = cycle;
+    ctl_rebuild_first = -1;
+    ctl_rebuild_last = -1;
+    ctl_rebuild_cleared = -1;
+    ctl_rebuild_overlap = 1'b0;
+    do ctl_status(data); while (data[CtlStatusRebuild] !== 1'b1 && cycle - start < CtlRebuildWait);
+    check(data[CtlStatusRebuild] === 1'b1, $sformatf(
+          "%s: STATUS %h, REBUILD not set within %0d cycles of the damaged read of bank %0d", what, data,
+          cycle - start, bank));
+    if (data[CtlStatusRebuild] === 1'b1) begin
+      ctl_rebuild_first = cycle;
+      ctl_rebuild_last = cycle;
+      check(int'(data[CtlStatusBank+:4]) == bank, $sformatf(
+            "%s: STATUS %h during the rebuild, BUILD_BANK %0d, expected %0d", what, data,
+            data[CtlStatusBank+:4], bank));
+      $display("%0d: %s: STATUS %h shows the rebuild of bank %0d, %0d cycles after the damaged read",
+               cycle, what, data, bank, cycle - ctl_flip_cycle);
+    end
+  endtask
+
+  // STATUS polled until REBUILD clears; notes a read during the rebuild while the given job is in
+  // its front transform or later
+  task automatic ctl_rebuild_wait_end(input int bank, input int tag, input string what,
+                                      output logic [31:0] after);
+    logic [31:0] data;
+    int start = cycle;
+    do begin
+      ctl_status(data);
+      if (data[CtlStatusRebuild] === 1'b1) begin
+        ctl_rebuild_last = cycle;
+        check(int'(data[CtlStatusBank+:4]) == bank, $sformatf(
+              "%s: STATUS %h during the rebuild, BUILD_BANK %0d, expected %0d", what, data,
+              data[CtlStatusBank+:4], bank));
+`ifndef TB_TOP_NO_TAPS
+        if (tag >= 0 && u_taps.current_tag == tag) ctl_rebuild_overlap = 1'b1;
+`endif
+      end
+    end while (data[CtlStatusRebuild] !== 1'b0 && cycle - start < 2 * CtlBitBuild);
+    check(data[CtlStatusRebuild] === 1'b0, $sformatf(
+          "%s: STATUS %h, REBUILD still set %0d cycles after it was seen", what, data, cycle - start));
+    ctl_rebuild_cleared = cycle;
+    after = data;
+    if (ctl_rebuild_first >= 0) begin
+      $display("MEASURE %s: rebuild of bank %0d seen from cycle %0d to %0d, clear at %0d (%0d cycles after the damaged read)",
+               what, bank, ctl_rebuild_first, ctl_rebuild_last, ctl_rebuild_cleared,
+               ctl_rebuild_cleared - ctl_flip_cycle);
+    end
+  endtask
+
+  // IRQ_STATUS bits 0 to 5 against the expected value, then all cleared
+  task automatic ctl_table_irq(input logic [31:0] expected, input string what);
+    repeat (2) @(negedge clk);
+    read_expect(AddrIrqStatus, expected, 32'h0000_002f, {"IRQ_STATUS ", what});
+    write_expect(AddrIrqStatus, 32'h0000_007f, 4'hf, RespOkay);
+  endtask
+
+  // The estimates of both jobs, then the antennas of both, so that the second job's reception
+  // ends soon after the first job's and it is processed as soon as the first retires.
+  task automatic ctl_send_ahead(input int first, input int second);
+    ctl_send_blocks(first, 1'b0, 1'b1);
+    ctl_send_blocks(second, 1'b0, 1'b1);
+    ctl_wait_port_idle(EstPort);
+    ctl_send_blocks(first, 1'b1, 1'b0);
+    ctl_send_blocks(second, 1'b1, 1'b0);
+  endtask
+
+  // A damaged inverse direction of bank 9 while the job behind names the bank, so its decoder
+  // pass waits for the rebuild. A PERM_CTRL to the bank is refused, and a commit of another bank
+  // that arrives during the rebuild is built after it.
+  task automatic ctl_rebuild_waiting_job(input int damaged, input int waiting, input int bank);
+    logic [31:0] data;
+    logic [31:0] after;
+    int first_header = ctl_header_tag.size();
+    int build_start;
+    string what = "rebuild with a job waiting";
+    ctl_play_job();
+    ctl_play_job();
+    ctl_expect_parity(damaged);
+
+    // every entry of the spare bank but the last
+    write_expect(AddrPermCtrl, 32'(CtlSpareBank), 4'hf, RespOkay);
+    for (int position = 0; position < CtlBitEntries - 1; position++) begin
+      write_expect(AddrPermData, 32'(ctl_spare_entry(position)), 4'hf, RespOkay);
+    end
+
+    ctl_watch_tag = job_tag[waiting];
+    ctl_watch_metrics = -1;
+    ctl_watch_step = -1;
+    ctl_rebuild_arm(damaged, bank, 41, 1'b1);
+    ctl_send_ahead(damaged, waiting);
+    ctl_wait_flip(damaged);
+    ctl_rebuild_seen(bank, what);
+
+    // writes during the rebuild
+    write_expect(AddrPermCtrl, 32'(bank), 4'hf, RespSlvErr);
+    ctl_status(data);
+    check(data[CtlStatusRebuild] === 1'b1 && int'(data[CtlStatusBank+:4]) == bank, $sformatf(
+          "%s: STATUS %h after a refused PERM_CTRL to bank %0d, its rebuild must go on", what, data,
+          bank));
+    if (data[CtlStatusRebuild] === 1'b1) ctl_rebuild_last = cycle;
+    write_expect(AddrPermData, 32'(ctl_spare_entry(CtlBitEntries - 1)), 4'hf, RespOkay);
+    write_expect(AddrPermCommit, 32'd1, 4'hf, RespOkay);
+    write_expect(AddrPermData, 32'd0, 4'hf, RespSlvErr);
+    ctl_status(data);
+    check(data[CtlStatusRebuild] === 1'b1 && int'(data[CtlStatusBank+:4]) == bank, $sformatf(
+          "%s: STATUS %h with a commit of bank %0d pending, the rebuild of bank %0d must show",
+          what, data, CtlSpareBank, bank));
+    if (data[CtlStatusRebuild] === 1'b1) ctl_rebuild_last = cycle;
+
+    // the commit builds once the rebuild has ended
+    ctl_rebuild_wait_end(bank, -1, what, after);
+    check(after[CtlStatusBuild] === 1'b1 && int'(after[CtlStatusBank+:4]) == CtlSpareBank, $sformatf(
+          "%s: STATUS %h when the rebuild has ended, the build of bank %0d expected", what, after,
+          CtlSpareBank));
+    build_start = cycle;
+    do ctl_status(data); while (data[CtlStatusBuild] !== 1'b0 && cycle - build_start < 2 * CtlBitBuild);
+    check(data[CtlStatusBuild] === 1'b0 && data[CtlStatusRebuild] === 1'b0, $sformatf(
+          "%s: STATUS %h %0d cycles after the commit's build was seen", what, data,
+          cycle - build_start));
+    $display("MEASURE %s: the pending commit's build shown for %0d cycles after the rebuild", what,
+             cycle - ctl_rebuild_cleared);
+    check(cycle - ctl_rebuild_cleared >= CtlBitBuild - CtlBuildSlack &&
+          cycle - ctl_rebuild_cleared <= CtlBitBuild + CtlBuildSlack, $sformatf(
+          "%s: the build of bank %0d shown for %0d cycles, a build takes %0d", what, CtlSpareBank,
+          cycle - ctl_rebuild_cleared, CtlBitBuild));
+    read_expect(AddrPermValid, 32'(1 << bank | 1 << CtlSpareBank), 32'(1 << bank | 1 << CtlSpareBank) |
+                32'(1 << bank | 1 << CtlSpareBank) << 16, {what, ": PERM_VALID after the build"});
+
+    // both jobs' records; the waiting job had its metrics before the rebuild ended and decoded
+    // only after it
+    ctl_wait_record(damaged);
+    ctl_rebuild_flip_check(damaged, bank, 1'b1, first_header);
+    ctl_clean_record(waiting);
+    ctl_table_irq(32'h0000_000d, {"after ", what});
+    $display("MEASURE %s: job tag %02x last metric beat at cycle %0d, first decoder step +%0d, rebuild last seen at %0d",
+             what, job_tag[waiting], ctl_watch_metrics, ctl_watch_step - ctl_watch_metrics,
+             ctl_rebuild_last);
+`ifndef TB_TOP_NO_TAPS
+    if (ctl_rebuild_last >= 0) begin
+      check(ctl_watch_metrics >= 0 && ctl_watch_metrics < ctl_rebuild_last - CtlReadSlack,
+            $sformatf("%s: job tag %02x had its metrics at cycle %0d, not during the rebuild seen until %0d",
+                      what, job_tag[waiting], ctl_watch_metrics, ctl_rebuild_last));
+      check(ctl_watch_step > ctl_rebuild_last - CtlReadSlack, $sformatf(
+            "%s: job tag %02x took a decoder step at cycle %0d, before the rebuild of bank %0d ended (seen at %0d)",
+            what, job_tag[waiting], ctl_watch_step, bank, ctl_rebuild_last));
+    end
+`endif
+    ctl_watch_tag = -1;
+  endtask
+
+  // a PERM_CTRL to the bank under rebuild, once no job names it, stops the rebuild
+  task automatic ctl_rebuild_stopped(input int damaged, input int bank);
+    logic [31:0] data;
+    int first_header = ctl_header_tag.size();
+    string what = "rebuild stopped by PERM_CTRL";
+    ctl_play_job();
+    ctl_expect_parity(damaged);
+    ctl_rebuild_arm(damaged, bank, 41, 1'b1);
+    ctl_rebuild_send(damaged);
+    ctl_wait_flip(damaged);
+    ctl_rebuild_seen(bank, what);
+    ctl_wait_record(damaged);
+    ctl_rebuild_flip_check(damaged, bank, 1'b1, first_header);
+    ctl_status(data);
+    check(data[CtlStatusRebuild] === 1'b1 && int'(data[CtlStatusBank+:4]) == bank && data[4:0] == 5'd0,
+          $sformatf("%s: STATUS %h after the record, the rebuild of bank %0d with no job expected", what,
+                    data, bank));
+    write_expect(AddrPermCtrl, 32'(bank), 4'hf, RespOkay);
+    repeat (2) @(negedge clk);
+    read_expect(AddrStatus, 32'd0, 32'd1 << CtlStatusBuild | 32'd1 << CtlStatusRebuild,
+                {what, ": STATUS after the write"});
+    read_expect(AddrPermValid, 32'd0, 32'd1 << bank, {what, ": PERM_VALID after the write"});
+    read_expect(AddrPermCtrl, 32'(bank), 32'h0000_001f, {what, ": PERM_CTRL after the write"});
+    repeat (CtlBitBuild) @(negedge clk);
+    read_expect(AddrPermValid, 32'd0, 32'd1 << bank, {what, ": PERM_VALID a build time later"});
+    ctl_table_irq(32'h0000_0009, {"after ", what});
+  endtask
+
+  // a rebuild while an 8-user job on other banks is processed
+  task automatic ctl_rebuild_beside(input int damaged, input int running, input int bank);
+    logic [31:0] after;
+    int first_header = ctl_header_tag.size();
+    int target;
+    string what = "rebuild beside an 8-user job";
+    ctl_play_job();
+    ctl_play_job();
+    ctl_expect_parity(damaged);
+    ctl_rebuild_arm(damaged, bank, 41, 1'b1);
+    ctl_send_ahead(damaged, running);
+    ctl_wait_flip(damaged);
+    ctl_rebuild_seen(bank, what);
+    ctl_rebuild_wait_end(bank, job_tag[running], what, after);
+`ifndef TB_TOP_NO_TAPS
+    if (ctl_rebuild_last >= 0) begin
+      check(ctl_rebuild_overlap, $sformatf(
+            "%s: no STATUS read showed the rebuild while job tag %02x was processed", what,
+            job_tag[running]));
+    end
+`endif
+    ctl_wait_record(damaged);
+    ctl_rebuild_flip_check(damaged, bank, 1'b1, first_header);
+    ctl_clean_record(running);
+    target = status_first_valid[running] - job_last_beat[running];
+    $display("MEASURE %s: job tag %02x status record +%0d after its last input beat", what,
+             job_tag[running], target);
+    check(job_last_beat[running] >= 0 && target <= CtlEightIterations, $sformatf(
+          "%s: job tag %02x status record %0d cycles after its last input beat, target %0d", what,
+          job_tag[running], target, CtlEightIterations));
+    ctl_table_irq(32'h0000_0009, {"after ", what});
+  endtask
+
+  task automatic ctl_perm_rebuild_wait_test();
+    string name;
+    if (job_count != 6) $fatal(1, "the rebuild wait test needs a case of six jobs");
+    ctl_start(7'h00);
+    ctl_rebuild_waiting_job(0, 1, 9);
+    ctl_rebuild_stopped(2, 11);
+    ctl_rebuild_beside(3, 4, 12);
+
+    // the rebuilt bank serves the next job
+    ctl_play_job();
+    ctl_rebuild_send(5);
+    ctl_clean_record(5);
+    ctl_table_irq(32'h0000_0001, "after the job on the rebuilt bank");
+    ctl_records_end();
+
+    // the damaged jobs' streams differ from the model's, so the taps are not counted
+`ifndef TB_TOP_NO_TAPS
+    $display("tap errors, not counted: %0d", u_taps.errors);
+`endif
+    name = {ctl_test, " ", case_name};
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED tb_top %s: %0d checks, %0d records", name, checks, records_got);
+      $finish;
+    end else begin
+      $display("TEST FAILED tb_top %s: %0d errors of %0d checks", name, errors, checks);
+      $fatal(1, "tb_top %s failed", name);
+    end
+    #10;
+  endtask
+
   // The processing watchdog: a zero limit and a changed limit that must not expire with
   // m_axis_bits stalled, an expiry with m_axis_bits stalled, and a run in which nothing expires.
   task automatic ctl_watchdog_test();
@@ -2121,6 +2584,8 @@
       "perm-rebuild": ctl_perm_rebuild_test();
       "abort": ctl_abort_test();
       "watchdog": ctl_watchdog_test();
+      "abort-start-beats": ctl_abort_start_test();
+      "perm-rebuild-wait": ctl_perm_rebuild_wait_test();
       default: $fatal(1, "no test %s", ctl_test);
     endcase
     check(packet_now.size() == 0, $sformatf("%0d words of an unfinished packet", packet_now.size()));

@@ -43,7 +43,9 @@ TOP_TESTS := eight-users:top_eight_users_cap1 \
 	random-errors-1:top_random_errors_1 \
 	random-errors-2:top_random_errors_2 \
 	random-errors-43:top_random_errors_43 \
-	random-errors-59:top_random_errors_59
+	random-errors-59:top_random_errors_59 \
+	abort-start-beats:top_abort_start_beats \
+	perm-rebuild-wait:top_perm_rebuild_wait
 
 # extra testbench arguments per test; the targets are the requirements' cycle counts
 TOP_ARGS_unqueued-block := +unqueued_block
@@ -74,6 +76,8 @@ TOP_ARGS_random-errors-1 := +aligned_blocks +idle_limit=300000 +max_cycles=25000
 TOP_ARGS_random-errors-2 := +aligned_blocks +idle_limit=300000 +max_cycles=2500000
 TOP_ARGS_random-errors-43 := +aligned_blocks +idle_limit=300000 +max_cycles=2500000
 TOP_ARGS_random-errors-59 := +aligned_blocks +idle_limit=300000 +max_cycles=2500000
+TOP_ARGS_abort-start-beats := +ctl_test=abort-start-beats +max_cycles=1500000
+TOP_ARGS_perm-rebuild-wait := +ctl_test=perm-rebuild-wait +max_cycles=3000000 +status_target=70000
 
 TOP_NAMES := $(foreach t,$(TOP_TESTS),$(word 1,$(subst :, ,$(t))))
 TESTS += $(foreach n,$(TOP_NAMES),top-$(n)-sim top-$(n)-verilator)
