@@ -8,7 +8,15 @@ is still run, reported as known-failing, and fails the run if it starts to pass.
 Failing tests
 -------------
 
-None.
+- ``top-abort-start-beats-sim``: a job whose start beats reach a port with no job while
+  ``pfd_ctl`` steps over aborted queue entries loses its block and ends TIMEOUT (the cases on the
+  estimates port and after an abort of every job), until the take logic that keeps the job
+  visible through the step is built.
+- ``top-abort-start-beats-verilator``: the same test in the second simulator.
+- ``top-perm-rebuild-wait-sim``: STATUS does not show REBUILD, BUILD and BUILD_BANK yet, so the
+  rebuild window, the job that waits for it and the build of a commit pending behind it cannot
+  be seen.
+- ``top-perm-rebuild-wait-verilator``: the same test in the second simulator.
 
 Missed targets
 --------------
@@ -28,10 +36,8 @@ Features not yet built
 - Layout (``make pnr``), equivalence checks of netlists and the gate-level test. Proofs (``make
   formal``) run outside CI, and the completion-time bound is checked in simulation only
   (``formal/README.rst``).
-- ``top-perm-rebuild`` shows that a damaged direction is rebuilt and the next job on the bank is
-  bit-exact, but no test shows that a job waited for a rebuild, because no register shows one in
-  progress. No test writes permutation tables during a rebuild or stops one with PERM_CTRL. These
-  rules are checked by assertions in the ``pfd_ilv`` checker only.
+- STATUS does not show a build or rebuild in progress (REBUILD, BUILD and BUILD_BANK), which
+  ``top-perm-rebuild-wait`` needs.
 
 Weaknesses
 ----------
@@ -54,9 +60,6 @@ Weaknesses
 - The queue proof closes with strengthening assertions that bound the reference model's list of
   taken jobs slot by slot, in place of a count and an order of neighbouring entries. Its prove task
   took 122 s on an idle machine and 770 s under heavy load, past ``FORMAL_TIMEOUT``.
-- The random decoder tables of ``dec-sim`` (``parallel8_*`` and ``parallel16_*``) decode to almost
-  all-zero message bits, so their hard-decision and packet checks catch little. Their extrinsic
-  checks and the ``qam16_*`` cases carry the test.
 - M14, M18 and M25 of ``pfd_sch`` are proved equal to the original by miters of ``pfd_sch_spectra``
   and ``pfd_sch_seq`` under assumptions on their inputs (``formal/README.rst``). Each assumption is
   also an assertion of the ``pfd_sch`` checker in every top-level simulation, but the proofs also
@@ -69,7 +72,7 @@ Weaknesses
   assertions off by scope, which Verilator applies to every assertion.
 - A port with no job holds a start beat while ``pfd_sch`` sees a pushed job that it has not
   taken, but ``ctl_job_valid`` is low for the few cycles in which ``pfd_ctl`` steps over aborted
-  queue entries. A start beat that arrives then at a port with no job is discarded with its block.
-  No test places a start beat in those cycles.
+  queue entries. A start beat that arrives then at a port with no job is discarded with its block,
+  and the job ends TIMEOUT (``top-abort-start-beats``).
 - The mutant table holds 29 rows, because the line of M12 (``pfd_ilv_build``) is gone with the
   new permutation banks. No row has been drawn to replace it.
