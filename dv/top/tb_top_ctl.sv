@@ -2198,6 +2198,7 @@
   localparam int CtlReadSlack = 8;
   localparam int CtlRebuildWait = 4000;
   localparam int CtlSpareBank = 10;
+  localparam int CtlOtherBank = 13;
   localparam int CtlBitEntries = 2048;
 
   int ctl_rebuild_first = -1;
@@ -2395,7 +2396,8 @@
     ctl_watch_tag = -1;
   endtask
 
-  // a PERM_CTRL to the bank under rebuild, once no job names it, stops the rebuild
+  // a PERM_CTRL to another bank leaves the rebuild running, and one to the bank under rebuild,
+  // once no job names it, stops it
   task automatic ctl_rebuild_stopped(input int damaged, input int bank);
     logic [31:0] data;
     int first_header = ctl_header_tag.size();
@@ -2412,6 +2414,11 @@
     check(data[CtlStatusRebuild] === 1'b1 && int'(data[CtlStatusBank+:4]) == bank && data[4:0] == 5'd0,
           $sformatf("%s: STATUS %h after the record, the rebuild of bank %0d with no job expected", what,
                     data, bank));
+    write_expect(AddrPermCtrl, 32'(CtlOtherBank), 4'hf, RespOkay);
+    ctl_status(data);
+    check(data[CtlStatusRebuild] === 1'b1 && int'(data[CtlStatusBank+:4]) == bank, $sformatf(
+          "%s: STATUS %h after a PERM_CTRL to bank %0d, the rebuild of bank %0d must go on", what,
+          data, CtlOtherBank, bank));
     write_expect(AddrPermCtrl, 32'(bank), 4'hf, RespOkay);
     repeat (2) @(negedge clk);
     read_expect(AddrStatus, 32'd0, 32'd1 << CtlStatusBuild | 32'd1 << CtlStatusRebuild,
@@ -2423,7 +2430,9 @@
     ctl_table_irq(32'h0000_0009, {"after ", what});
   endtask
 
-  // a rebuild while an 8-user job on other banks is processed
+  // A rebuild while an 8-user job on other banks is processed. Its antenna blocks follow the
+  // damaged read, so that its count from the last input beat does not include the damaged job's
+  // processing.
   task automatic ctl_rebuild_beside(input int damaged, input int running, input int bank);
     logic [31:0] after;
     int first_header = ctl_header_tag.size();
@@ -2433,8 +2442,12 @@
     ctl_play_job();
     ctl_expect_parity(damaged);
     ctl_rebuild_arm(damaged, bank, 41, 1'b1);
-    ctl_send_ahead(damaged, running);
+    ctl_send_blocks(damaged, 1'b0, 1'b1);
+    ctl_send_blocks(running, 1'b0, 1'b1);
+    ctl_wait_port_idle(EstPort);
+    ctl_send_blocks(damaged, 1'b1, 1'b0);
     ctl_wait_flip(damaged);
+    ctl_send_blocks(running, 1'b1, 1'b0);
     ctl_rebuild_seen(bank, what);
     ctl_rebuild_wait_end(bank, job_tag[running], what, after);
 `ifndef TB_TOP_NO_TAPS
