@@ -8,7 +8,15 @@ is still run, reported as known-failing, and fails the run if it starts to pass.
 Failing tests
 -------------
 
-None.
+- ``top-abort-start-beats-sim``: a job whose start beats reach a port with no job while
+  ``pfd_ctl`` steps over aborted queue entries loses its block and ends TIMEOUT (the cases on the
+  estimates port and after an abort of every job), until the take logic that keeps the job
+  visible through the step is built.
+- ``top-abort-start-beats-verilator``: the same test in the second simulator.
+- ``top-perm-rebuild-wait-sim``: STATUS does not show REBUILD, BUILD and BUILD_BANK yet, so the
+  rebuild window, the job that waits for it and the build of a commit pending behind it cannot
+  be seen.
+- ``top-perm-rebuild-wait-verilator``: the same test in the second simulator.
 
 Missed targets
 --------------
@@ -45,6 +53,8 @@ Features not yet built
   ``top-perm-rebuild-wait``, which is to use them to show that a job waited for a rebuild and to
   write tables and PERM_CTRL during one, is not in the suite yet. Until it is, these rules are
   checked by assertions in the ``pfd_ilv`` checker only.
+- STATUS does not show a build or rebuild in progress (REBUILD, BUILD and BUILD_BANK), which
+  ``top-perm-rebuild-wait`` needs.
 
 Weaknesses
 ----------
@@ -120,3 +130,5 @@ Weaknesses
   port from them. The banks proof assumes that no stream starts on a bank with a commit pending,
   which the assertion ``stream_start_not_loading`` checks in simulation. Whether the time from a
   push to the job's first decode always exceeds the wait rules this out has not been shown.
+  queue entries. A start beat that arrives then at a port with no job is discarded with its block,
+  and the job ends TIMEOUT (``top-abort-start-beats``).
