@@ -40,6 +40,7 @@ module tb_sch_spectra;
   pfd_sch_spectra u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
+      .clear          (1'b0),
       .fwd_push       (fwd_push),
       .fwd_push_stream(fwd_push_stream),
       .fft_fwd_valid  (fft_fwd_valid),
