@@ -8,15 +8,7 @@ is still run, reported as known-failing, and fails the run if it starts to pass.
 Failing tests
 -------------
 
-- ``top-abort-start-beats-sim``: a job whose start beats reach a port with no job while
-  ``pfd_ctl`` steps over aborted queue entries loses its block and ends TIMEOUT (the cases on the
-  estimates port and after an abort of every job), until the take logic that keeps the job
-  visible through the step is built.
-- ``top-abort-start-beats-verilator``: the same test in the second simulator.
-- ``top-perm-rebuild-wait-sim``: STATUS does not show REBUILD, BUILD and BUILD_BANK yet, so the
-  rebuild window, the job that waits for it and the build of a commit pending behind it cannot
-  be seen.
-- ``top-perm-rebuild-wait-verilator``: the same test in the second simulator.
+None.
 
 Missed targets
 --------------
