@@ -1,6 +1,7 @@
 module pfd_sch_buffers_fv (
     input logic         clk,
     input logic         rst_n,
+    input logic         clear,
     input logic         fwd_push,
     input logic [  3:0] fwd_push_stream,
     input logic         fft_fwd_valid,
@@ -47,6 +48,7 @@ module pfd_sch_buffers_fv (
   pfd_sch_spectra u_spectra (
       .clk            (clk),
       .rst_n          (rst_n),
+      .clear          (clear),
       .fwd_push       (fwd_push),
       .fwd_push_stream(fwd_push_stream),
       .fft_fwd_valid  (fft_fwd_valid),
@@ -86,6 +88,30 @@ module pfd_sch_buffers_fv (
   wire [3:0] latest_stream = fwd_push ? fwd_push_stream : latest_stream_q;
   wire [Streams-1:0] start_reads = {pass_fb, pass_ants};
 
+  // cycles of the clear so far, and whether the previous cycle cleared
+  localparam logic [3:0] ClearCycles = 4'(PFD_FLUSH_CYCLES);
+
+  logic clearing_q;
+  logic cleared_q;
+  logic [3:0] clear_count_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clearing_q    <= 1'b0;
+      cleared_q     <= 1'b0;
+      clear_count_q <= '0;
+    end else begin
+      clearing_q <= clear;
+      cleared_q  <= cleared_q || clear;
+      if (!clear) begin
+        clear_count_q <= '0;
+      end else if (clear_count_q != ClearCycles) begin
+        clear_count_q <= clear_count_q + 1'b1;
+      end
+    end
+  end
+
+  // a clear ends the job, and the flush inside it leaves the forward engine with nothing in flight
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       waiting_q       <= '0;
@@ -95,6 +121,11 @@ module pfd_sch_buffers_fv (
       pass_reads_q    <= '0;
       started_q       <= '0;
       pass_latest_q   <= '0;
+    end else if (clear) begin
+      waiting_q   <= '0;
+      running_q   <= 1'b0;
+      next_beat_q <= '0;
+      started_q   <= '0;
     end else begin
       waiting_q <= waiting_q + 3'(fwd_push) - 3'(fft_fwd_valid && !running_q);
       if (fft_fwd_valid) begin
@@ -123,8 +154,18 @@ module pfd_sch_buffers_fv (
       assume (!rst_n);
     end
     if (rst_n) begin
+      // a clear masks the forward beats and stops every request, and it lasts at least as long as
+      // the flush inside it
+      if (clear) begin
+        assume (!fft_fwd_valid && !fwd_push && !pass_start);
+      end
+      if (clearing_q && !clear) begin
+        assume (clear_count_q == ClearCycles);
+      end
+
       // a transform leaves as 512 consecutive beats, for a transform that was started
-      if (running_q) begin
+      if (clear) begin
+      end else if (running_q) begin
         assume (fft_fwd_valid && fft_fwd_addr == next_beat_q);
       end else if (fft_fwd_valid) begin
         assume (fft_fwd_addr == '0 && waiting_q != '0);
@@ -214,8 +255,25 @@ module pfd_sch_buffers_fv (
   wire [Streams-1:0] others = pass_reads_q & ~(Streams'(1) << pass_latest_q);
   wire stuck = (others & ~complete & ~started_q) != '0;
 
+  // a clear pops one queued transform a cycle and empties the buffers and the pass
   always @* begin
-    if (!first_step) begin
+    if (!first_step && clearing_q) begin
+      assert (4'(count) + (clear_count_q > 4'd4 ? 4'd4 : clear_count_q) <= 4'd4);
+      assert (u_spectra.u_fwd_queue.out_valid_q == (count != 3'd0));
+      assert (u_spectra.u_fwd_queue.write_ptr_q == 2'(read_ptr + 2'(count)));
+      assert (!u_spectra.u_fwd_queue.in_ready_q || count != 3'd4);
+      assert (clear_count_q != '0 && clear_count_q <= ClearCycles);
+      assert (!pend_valid && complete == '0 && written == '0 && writer == '0);
+      assert (!busy && !gap && position == '0);
+      assert (waiting_q == '0 && !running_q && next_beat_q == '0 && started_q == '0);
+      assert (latest_stream_q < 4'(Streams) && pass_latest_q < 4'(Streams));
+      assert (pass_reads_q == {u_spectra.pass_fb_q, u_spectra.pass_ants_q});
+    end
+  end
+
+  always @* begin
+    if (!first_step && !clearing_q) begin
+      assert (clear_count_q == '0);
       assert (written <= 9'd256);
 
       // queue and trackers
@@ -310,7 +368,7 @@ module pfd_sch_buffers_fv (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       word_written_q <= 1'b0;
-    end else if (fwd_push && fwd_push_stream == watch_stream) begin
+    end else if (clear || (fwd_push && fwd_push_stream == watch_stream)) begin
       word_written_q <= 1'b0;
     end else if (watch_write) begin
       word_written_q <= 1'b1;
@@ -338,6 +396,7 @@ module pfd_sch_buffers_fv (
     if (!first_step) begin
       cover (u_spectra.pass_word_read && position == 10'd4 && running_q && head == pass_latest_q);
       cover (watch_read && watch_word == 8'd1 && running_q && head == watch_stream);
+      cover (watch_read && cleared_q && word_written_q);
     end
   end
 

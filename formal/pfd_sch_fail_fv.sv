@@ -220,6 +220,8 @@ module pfd_sch_fail_fv (
   logic [                   1:0] sch_rel_send;
   logic [      2*PFD_BITS_W-1:0] sch_rel_header;
   logic                          sch_dec_drop;
+  logic                          sch_flush;
+  logic                          proc_clear;
   logic                          busy_proc;
 
   pfd_sch_seq u_seq (
@@ -311,6 +313,8 @@ module pfd_sch_fail_fv (
       .ctl_proc_timeout (32'(ctl_proc_timeout)),
       .progress         (progress),
       .sch_dec_drop     (sch_dec_drop),
+      .sch_flush        (sch_flush),
+      .proc_clear       (proc_clear),
       .busy_proc        (busy_proc)
   );
 
@@ -404,23 +408,68 @@ module pfd_sch_fail_fv (
       assume (!est_take || (est_any && !owns[est_position] && est_slot_free[est_take_slot]));
       assume (!est_done || est_any);
       assume (!(est_any && fail_rx[est_position]) || (est_done && !est_take && !est_beat));
-      assume (!(busy_proc && first_pass_q && !pass_busy) || (r_complete & pass_ants) == pass_ants);
+      assume (!(busy_proc && !proc_clear && first_pass_q && !pass_busy) ||
+          (r_complete & pass_ants) == pass_ants);
     end
   end
 
-  // processing watchdog, cycles without progress while the head job is processed
+  // processing watchdog, cycles without progress while the head job is processed and not flushed
   logic [1:0] dog_limit;
   logic [2:0] dog_count;
   logic [2:0] dog_next;
   logic       dog_expire;
+  logic       dog_active;
+  logic       flush_q;
 
   always @* begin
-    if (!busy_proc || progress || ctl_proc_timeout == '0 || ctl_proc_timeout != dog_limit) begin
+    dog_active = busy_proc && !flush_q;
+    if (!dog_active || progress || ctl_proc_timeout == '0 || ctl_proc_timeout != dog_limit) begin
       dog_next = '0;
     end else begin
       dog_next = (dog_count == 3'd4) ? dog_count : dog_count + 1'b1;
     end
-    dog_expire = busy_proc && ctl_proc_timeout != '0 && dog_next == 3'(ctl_proc_timeout);
+    dog_expire = dog_active && ctl_proc_timeout != '0 && dog_next == 3'(ctl_proc_timeout);
+  end
+
+  // flush of the head job after an expiry that does not coincide with its normal finish: cycles since
+  // the expiry (4 once the pipeline may have drained), whether sch_flush has risen, and its length
+  localparam int FlushCycles = PFD_FLUSH_CYCLES;
+
+  logic [2:0] flush_wait_q;
+  logic       flush_started_q;
+  logic [3:0] flush_cycles_q;
+  logic       flush_due_q;
+  logic       flush_was_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q         <= 1'b0;
+      flush_wait_q    <= '0;
+      flush_started_q <= 1'b0;
+      flush_cycles_q  <= '0;
+      flush_due_q     <= 1'b0;
+      flush_was_q     <= 1'b0;
+    end else begin
+      flush_due_q <= flush_q && !flush_started_q && !sch_flush && flush_wait_q == 3'd4 && dec_bits_idle;
+      flush_was_q <= sch_flush;
+      if (u_jobs.head_retired) begin
+        flush_q         <= 1'b0;
+        flush_wait_q    <= '0;
+        flush_started_q <= 1'b0;
+        flush_cycles_q  <= '0;
+      end else begin
+        if (dog_expire && !head_finish) begin
+          flush_q <= 1'b1;
+        end
+        if (flush_q && flush_wait_q != 3'd4) begin
+          flush_wait_q <= flush_wait_q + 1'b1;
+        end
+        if (sch_flush) begin
+          flush_started_q <= 1'b1;
+          flush_cycles_q  <= flush_cycles_q + 1'b1;
+        end
+      end
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -847,12 +896,36 @@ module pfd_sch_fail_fv (
     end
   end
 
+  // a flushed job waits until no packet is pending, holds sch_flush for exactly PFD_FLUSH_CYCLES
+  // cycles, finishes in the last of them, and is held by the clear from the expiry to its retirement
+  always @* begin
+    if (rst_n) begin
+      flush_of_flushed : assert (!sch_flush || (flush_q && bound_count != '0 && !finished[0]));
+      flush_rise : assert ((sch_flush && !flush_started_q) == flush_due_q);
+      flush_length :
+      assert (flush_cycles_q <= 4'(FlushCycles) && (!sch_flush || flush_cycles_q < 4'(FlushCycles)) &&
+          (sch_flush || !flush_was_q || flush_cycles_q == 4'(FlushCycles)));
+      flush_finish :
+      assert (!flush_q || head_finish == (sch_flush && flush_cycles_q == 4'(FlushCycles - 1)));
+      flush_clear : assert (proc_clear == flush_q);
+      flush_failed :
+      assert (!flush_q || u_jobs.head_retired || (bound_count != '0 && (busy_proc ? proc_failed : finished[0])));
+    end
+  end
+
   // the sequencer follows the head job: idle before it begins, processing a job with a clean
   // reception, done from its finish until the cycle after its retirement pulse
   localparam logic [2:0] StateIdle = 3'd0;
   localparam logic [2:0] StateFront = 3'd1;
+  localparam logic [2:0] StateIter = 3'd2;
   localparam logic [2:0] StateDrain = 3'd3;
   localparam logic [2:0] StateDone = 3'd4;
+  localparam logic [2:0] StateHalt = 3'd5;
+  localparam logic [2:0] StateFlush = 3'd6;
+
+  logic seq_running;
+
+  assign seq_running = u_seq.proc_q == StateFront || u_seq.proc_q == StateIter || u_seq.proc_q == StateDrain;
 
   logic head_fresh;
 
@@ -861,7 +934,7 @@ module pfd_sch_fail_fv (
   always @* begin
     if (rst_n) begin
       sequencer_in_step :
-      assert (u_seq.proc_q <= StateDone && (!u_jobs.head_retired || u_seq.proc_q == StateDone) &&
+      assert (u_seq.proc_q <= StateFlush && (!u_jobs.head_retired || u_seq.proc_q == StateDone) &&
           (u_seq.proc_q != StateIdle || head_fresh) &&
           (u_seq.proc_q != StateDone || (u_jobs.head_retired ? head_fresh :
           (bound_count != '0 && finished[0] && released[0]))));
@@ -869,11 +942,24 @@ module pfd_sch_fail_fv (
       assert (!busy_proc || (bound_count != '0 && !finished[0] && est_reported[0] && fft_reported[0] &&
           !fail_rx[0] && rx_code == CodeOk && u_seq.slot_released_q == released[0] &&
           (u_seq.proc_q != StateFront || !released[0]) && (u_seq.proc_q != StateDrain || released[0]) &&
-          first_pass_q == (u_seq.proc_q != StateFront) && u_seq.fail_q == proc_failed &&
+          (!seq_running || first_pass_q == (u_seq.proc_q != StateFront)) && u_seq.fail_q == proc_failed &&
           (!proc_failed || u_seq.fail_code_q == proc_code)));
       failure_code_in_step :
       assert (!proc_failed || proc_code == CodeParity || proc_code == CodeAborted ||
           proc_code == CodeWatchdog);
+      flush_in_step :
+      assert ((flush_q ? (flush_wait_q == '0 ? seq_running && !flush_started_q :
+          (u_seq.proc_q == StateHalt || u_seq.proc_q == StateFlush || u_seq.proc_q == StateDone)) :
+          u_seq.proc_q != StateHalt && u_seq.proc_q != StateFlush && flush_wait_q == '0 && !flush_started_q && flush_cycles_q == '0) &&
+          flush_wait_q <= 3'd4 && sch_flush == (u_seq.proc_q == StateFlush) &&
+          (u_seq.proc_q != StateHalt || (!flush_started_q && flush_cycles_q == '0 &&
+          u_seq.drain_q == 2'(flush_wait_q - 3'd1))) &&
+          flush_started_q == (flush_cycles_q != '0) &&
+          (u_seq.proc_q != StateFlush || (flush_wait_q == 3'd4 &&
+          flush_cycles_q < 4'(FlushCycles) && 4'(u_seq.flush_count_q) == flush_cycles_q)) &&
+          (!(flush_q && u_seq.proc_q == StateDone) || (flush_cycles_q == 4'(FlushCycles) &&
+          (u_jobs.head_retired || (bound_count != '0 && finished[0])))) &&
+          (!flush_q || u_seq.fail_q));
       watchdog_in_step :
       assert (32'(dog_limit) == u_seq.u_watchdog.limit_q && dog_count <= 3'd4 && (dog_count == 3'd4 ?
           u_seq.u_watchdog.count_q >= 32'd4 : u_seq.u_watchdog.count_q == 32'(dog_count)));
@@ -931,6 +1017,10 @@ module pfd_sch_fail_fv (
       cover (busy_proc && proc_failed && proc_code == CodeAborted);
       cover (busy_proc && proc_failed && proc_code == CodeParity && failed[0]);
       cover (busy_proc && proc_failed && proc_code == CodeWatchdog);
+      cover (sch_retire_valid && retire_was_failed && retire_was_code == CodeWatchdog);
+      cover (head_finish && flush_q && proc_code == CodeWatchdog);
+      cover (head_finish && flush_q && proc_code == CodeAborted);
+      cover (head_finish && flush_q && proc_code == CodeParity);
     end
   end
 

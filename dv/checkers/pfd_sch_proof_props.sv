@@ -14,6 +14,7 @@ module pfd_sch_fail_props (
     input logic [ 3:0] pass_ants,
     input logic [ 3:0] r_complete,
     input logic        busy_proc,
+    input logic        proc_clear,
     input logic        parity_event,
     input logic        head_abort,
     input logic [ 3:0] head_code,
@@ -57,23 +58,25 @@ module pfd_sch_fail_props (
 
   pass_ends_with_spectra :
   assert property (@(posedge clk) disable iff (!rst_n)
-      busy_proc && first_pass_q && !pass_busy |-> (r_complete & pass_ants) == pass_ants)
+      busy_proc && !proc_clear && first_pass_q && !pass_busy |-> (r_complete & pass_ants) == pass_ants)
   else $error("%m: no pass runs while the spectra %b of antennas %b are not complete", $sampled(r_complete),
               $sampled(pass_ants));
 
-  // processing watchdog, cycles without progress while a job is processed
+  // processing watchdog, cycles without progress while a job is processed and not flushed
   logic [31:0] dog_limit;
   logic [31:0] dog_count;
   logic [31:0] dog_next;
   logic        dog_expire;
+  logic        dog_active;
 
   always_comb begin
-    if (!busy_proc || progress || ctl_proc_timeout == '0 || ctl_proc_timeout != dog_limit) begin
+    dog_active = busy_proc && !proc_clear;
+    if (!dog_active || progress || ctl_proc_timeout == '0 || ctl_proc_timeout != dog_limit) begin
       dog_next = '0;
     end else begin
       dog_next = (&dog_count) ? dog_count : dog_count + 1'b1;
     end
-    dog_expire = busy_proc && ctl_proc_timeout != '0 && dog_next == ctl_proc_timeout;
+    dog_expire = dog_active && ctl_proc_timeout != '0 && dog_next == ctl_proc_timeout;
   end
 
   // first failure of the processed job
@@ -133,6 +136,7 @@ bind pfd_sch pfd_sch_fail_props u_fail_props (
     .pass_ants       (pass_ants),
     .r_complete      (r_complete),
     .busy_proc       (sch_busy_proc),
+    .proc_clear      (proc_clear),
     .parity_event    (parity_event),
     .head_abort      (head_abort),
     .head_code       (head_code),
@@ -146,6 +150,7 @@ bind pfd_sch pfd_sch_fail_props u_fail_props (
 module pfd_sch_buffers_props (
     input logic        clk,
     input logic        rst_n,
+    input logic        clear,
     input logic        fwd_push,
     input logic [ 3:0] fwd_push_stream,
     input logic        write_now,
@@ -155,8 +160,13 @@ module pfd_sch_buffers_props (
     input logic [11:0] needed,
     input logic [ 7:0] pass_word,
     input logic        pass_busy,
-    input logic [11:0] complete
+    input logic [11:0] complete,
+    input logic        pass_start,
+    input logic        fft_fwd_valid,
+    input logic        fft_fwd_last
 );
+
+  `include "pfd_defs.vh"
 
   localparam int Streams = 12;
   localparam int Words = 256;
@@ -176,14 +186,56 @@ module pfd_sch_buffers_props (
         written_q[stream] <= '0;
       end
     end else begin
-      if (write_now) begin
-        written_q[pend_stream][pend_word] <= 1'b1;
-      end
-      if (fwd_push) begin
-        written_q[fwd_push_stream] <= '0;
+      if (clear) begin
+        for (int stream = 0; stream < Streams; stream++) begin
+          written_q[stream] <= '0;
+        end
+      end else begin
+        if (write_now) begin
+          written_q[pend_stream][pend_word] <= 1'b1;
+        end
+        if (fwd_push) begin
+          written_q[fwd_push_stream] <= '0;
+        end
       end
     end
   end
+
+  // the clear as the buffers proof assumes it: no request and no forward beat while it lasts, at
+  // least PFD_FLUSH_CYCLES cycles long, and nothing left in the forward engine after it
+  logic [3:0] clear_count_q;
+  logic [2:0] in_flight_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_count_q <= '0;
+      in_flight_q   <= '0;
+    end else begin
+      if (!clear) begin
+        clear_count_q <= '0;
+      end else if (clear_count_q != 4'(PFD_FLUSH_CYCLES)) begin
+        clear_count_q <= clear_count_q + 1'b1;
+      end
+      if (clear) begin
+        in_flight_q <= '0;
+      end else begin
+        in_flight_q <= in_flight_q + 3'(fwd_push) - 3'(fft_fwd_valid && fft_fwd_last);
+      end
+    end
+  end
+
+  clear_stops_requests :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |-> !fwd_push && !pass_start && !fft_fwd_valid)
+  else $error("%m: push %0d, pass start %0d or forward beat %0d during a clear", $sampled(fwd_push),
+              $sampled(pass_start), $sampled(fft_fwd_valid));
+
+  clear_length :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(clear) |-> clear_count_q == 4'(PFD_FLUSH_CYCLES))
+  else $error("%m: clear ended after %0d cycles", $sampled(clear_count_q));
+
+  forward_beat_of_push :
+  assert property (@(posedge clk) disable iff (!rst_n) fft_fwd_valid |-> in_flight_q != '0)
+  else $error("%m: forward beat without a transform started since the last clear");
 
   buffer_written_once :
   assert property (@(posedge clk) disable iff (!rst_n) write_now |-> !written_q[pend_stream][pend_word])
@@ -204,6 +256,7 @@ endmodule
 bind pfd_sch_spectra pfd_sch_buffers_props u_buffers_props (
     .clk            (clk),
     .rst_n          (rst_n),
+    .clear          (clear),
     .fwd_push       (fwd_push),
     .fwd_push_stream(fwd_push_stream),
     .write_now      (write_now),
@@ -213,5 +266,8 @@ bind pfd_sch_spectra pfd_sch_buffers_props u_buffers_props (
     .needed         (needed),
     .pass_word      (pass_word),
     .pass_busy      (pass_busy_q),
-    .complete       (complete_q)
+    .complete       (complete_q),
+    .pass_start     (pass_start),
+    .fft_fwd_valid  (fft_fwd_valid),
+    .fft_fwd_last   (fft_fwd_last)
 );
