@@ -88,30 +88,10 @@ module pfd_sch_buffers_fv (
   wire [3:0] latest_stream = fwd_push ? fwd_push_stream : latest_stream_q;
   wire [Streams-1:0] start_reads = {pass_fb, pass_ants};
 
-  // cycles of the clear so far, and whether the previous cycle cleared
-  localparam logic [3:0] ClearCycles = 4'(PFD_FLUSH_CYCLES);
-
-  logic clearing_q;
+  // a flush drops the transform coming out and pops one waiting transform a cycle
+  wire clear_pop = clear && u_spectra.fwd_queue_valid;
   logic cleared_q;
-  logic [3:0] clear_count_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      clearing_q    <= 1'b0;
-      cleared_q     <= 1'b0;
-      clear_count_q <= '0;
-    end else begin
-      clearing_q <= clear;
-      cleared_q  <= cleared_q || clear;
-      if (!clear) begin
-        clear_count_q <= '0;
-      end else if (clear_count_q != ClearCycles) begin
-        clear_count_q <= clear_count_q + 1'b1;
-      end
-    end
-  end
-
-  // a clear ends the job, and the flush inside it leaves the forward engine with nothing in flight
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       waiting_q       <= '0;
@@ -121,14 +101,14 @@ module pfd_sch_buffers_fv (
       pass_reads_q    <= '0;
       started_q       <= '0;
       pass_latest_q   <= '0;
-    end else if (clear) begin
-      waiting_q   <= '0;
-      running_q   <= 1'b0;
-      next_beat_q <= '0;
-      started_q   <= '0;
+      cleared_q       <= 1'b0;
     end else begin
-      waiting_q <= waiting_q + 3'(fwd_push) - 3'(fft_fwd_valid && !running_q);
-      if (fft_fwd_valid) begin
+      waiting_q <= waiting_q + 3'(fwd_push) - 3'(fft_fwd_valid && !running_q) - 3'(clear_pop && !running_q);
+      if (clear) begin
+        running_q   <= 1'b0;
+        next_beat_q <= '0;
+        cleared_q   <= 1'b1;
+      end else if (fft_fwd_valid) begin
         running_q   <= fft_fwd_addr != LastBeat;
         next_beat_q <= fft_fwd_addr + 1'b1;
       end
@@ -139,7 +119,7 @@ module pfd_sch_buffers_fv (
         pass_reads_q  <= {pass_fb, pass_ants};
         pass_latest_q <= latest_stream;
       end
-      if (fft_fwd_valid && fft_fwd_last) begin
+      if ((fft_fwd_valid && fft_fwd_last) || clear_pop) begin
         started_q[u_spectra.fwd_stream] <= 1'b0;
       end
       if (fwd_push) begin
@@ -154,23 +134,20 @@ module pfd_sch_buffers_fv (
       assume (!rst_n);
     end
     if (rst_n) begin
-      // a clear masks the forward beats and stops every request, and it lasts at least as long as
-      // the flush inside it
+      // nothing is started or comes out during a flush
       if (clear) begin
-        assume (!fft_fwd_valid && !fwd_push && !pass_start);
-      end
-      if (clearing_q && !clear) begin
-        assume (clear_count_q == ClearCycles);
+        assume (!fwd_push && !fft_fwd_valid && !pass_start);
       end
 
       // a transform leaves as 512 consecutive beats, for a transform that was started
-      if (clear) begin
-      end else if (running_q) begin
+      if (running_q && !clear) begin
         assume (fft_fwd_valid && fft_fwd_addr == next_beat_q);
       end else if (fft_fwd_valid) begin
         assume (fft_fwd_addr == '0 && waiting_q != '0);
       end
-      assume (fft_fwd_last == (fft_fwd_valid && fft_fwd_addr == LastBeat));
+      if (fft_fwd_valid) begin
+        assume (fft_fwd_last == (fft_fwd_addr == LastBeat));
+      end
       // a stream gets a new transform only after the previous one is in its buffer
       if (fwd_push) begin
         assume (fwd_push_stream < 4'(Streams));
@@ -255,25 +232,8 @@ module pfd_sch_buffers_fv (
   wire [Streams-1:0] others = pass_reads_q & ~(Streams'(1) << pass_latest_q);
   wire stuck = (others & ~complete & ~started_q) != '0;
 
-  // a clear pops one queued transform a cycle and empties the buffers and the pass
   always @* begin
-    if (!first_step && clearing_q) begin
-      assert (4'(count) + (clear_count_q > 4'd4 ? 4'd4 : clear_count_q) <= 4'd4);
-      assert (u_spectra.u_fwd_queue.out_valid_q == (count != 3'd0));
-      assert (u_spectra.u_fwd_queue.write_ptr_q == 2'(read_ptr + 2'(count)));
-      assert (!u_spectra.u_fwd_queue.in_ready_q || count != 3'd4);
-      assert (clear_count_q != '0 && clear_count_q <= ClearCycles);
-      assert (!pend_valid && complete == '0 && written == '0 && writer == '0);
-      assert (!busy && !gap && position == '0);
-      assert (waiting_q == '0 && !running_q && next_beat_q == '0 && started_q == '0);
-      assert (latest_stream_q < 4'(Streams) && pass_latest_q < 4'(Streams));
-      assert (pass_reads_q == {u_spectra.pass_fb_q, u_spectra.pass_ants_q});
-    end
-  end
-
-  always @* begin
-    if (!first_step && !clearing_q) begin
-      assert (clear_count_q == '0);
+    if (!first_step) begin
       assert (written <= 9'd256);
 
       // queue and trackers

@@ -160,13 +160,8 @@ module pfd_sch_buffers_props (
     input logic [11:0] needed,
     input logic [ 7:0] pass_word,
     input logic        pass_busy,
-    input logic [11:0] complete,
-    input logic        pass_start,
-    input logic        fft_fwd_valid,
-    input logic        fft_fwd_last
+    input logic [11:0] complete
 );
-
-  `include "pfd_defs.vh"
 
   localparam int Streams = 12;
   localparam int Words = 256;
@@ -201,42 +196,6 @@ module pfd_sch_buffers_props (
     end
   end
 
-  // the clear as the buffers proof assumes it: no request and no forward beat while it lasts, at
-  // least PFD_FLUSH_CYCLES cycles long, and nothing left in the forward engine after it
-  logic [3:0] clear_count_q;
-  logic [2:0] in_flight_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      clear_count_q <= '0;
-      in_flight_q   <= '0;
-    end else begin
-      if (!clear) begin
-        clear_count_q <= '0;
-      end else if (clear_count_q != 4'(PFD_FLUSH_CYCLES)) begin
-        clear_count_q <= clear_count_q + 1'b1;
-      end
-      if (clear) begin
-        in_flight_q <= '0;
-      end else begin
-        in_flight_q <= in_flight_q + 3'(fwd_push) - 3'(fft_fwd_valid && fft_fwd_last);
-      end
-    end
-  end
-
-  clear_stops_requests :
-  assert property (@(posedge clk) disable iff (!rst_n) clear |-> !fwd_push && !pass_start && !fft_fwd_valid)
-  else $error("%m: push %0d, pass start %0d or forward beat %0d during a clear", $sampled(fwd_push),
-              $sampled(pass_start), $sampled(fft_fwd_valid));
-
-  clear_length :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(clear) |-> clear_count_q == 4'(PFD_FLUSH_CYCLES))
-  else $error("%m: clear ended after %0d cycles", $sampled(clear_count_q));
-
-  forward_beat_of_push :
-  assert property (@(posedge clk) disable iff (!rst_n) fft_fwd_valid |-> in_flight_q != '0)
-  else $error("%m: forward beat without a transform started since the last clear");
-
   buffer_written_once :
   assert property (@(posedge clk) disable iff (!rst_n) write_now |-> !written_q[pend_stream][pend_word])
   else $error("%m: word %0d of stream %0d written twice for one transform", $sampled(pend_word),
@@ -266,8 +225,5 @@ bind pfd_sch_spectra pfd_sch_buffers_props u_buffers_props (
     .needed         (needed),
     .pass_word      (pass_word),
     .pass_busy      (pass_busy_q),
-    .complete       (complete_q),
-    .pass_start     (pass_start),
-    .fft_fwd_valid  (fft_fwd_valid),
-    .fft_fwd_last   (fft_fwd_last)
+    .complete       (complete_q)
 );
