@@ -1017,10 +1017,10 @@ module pfd_sch_fail_fv (
       cover (busy_proc && proc_failed && proc_code == CodeAborted);
       cover (busy_proc && proc_failed && proc_code == CodeParity && failed[0]);
       cover (busy_proc && proc_failed && proc_code == CodeWatchdog);
-      cover (sch_retire_valid && retire_was_failed && retire_was_code == CodeWatchdog);
-      cover (head_finish && flush_q && proc_code == CodeWatchdog);
+      cover (sch_flush && !flush_started_q && proc_code == CodeWatchdog);
       cover (head_finish && flush_q && proc_code == CodeAborted);
       cover (head_finish && flush_q && proc_code == CodeParity);
+      cover (sch_retire_valid && retire_was_failed && retire_was_code == CodeWatchdog);
     end
   end
 
