@@ -103,7 +103,8 @@ module pfd_sch_buffers_fv (
       pass_latest_q   <= '0;
       cleared_q       <= 1'b0;
     end else begin
-      waiting_q <= waiting_q + 3'(fwd_push) - 3'(fft_fwd_valid && !running_q) - 3'(clear_pop && !running_q);
+      waiting_q <= waiting_q + 3'(fwd_push) - 3'(fft_fwd_valid && !running_q) -
+          3'(clear_pop && !running_q);
       if (clear) begin
         running_q   <= 1'b0;
         next_beat_q <= '0;

@@ -909,7 +909,8 @@ module pfd_sch_fail_fv (
       assert (!flush_q || head_finish == (sch_flush && flush_cycles_q == 4'(FlushCycles - 1)));
       flush_clear : assert (proc_clear == flush_q);
       flush_failed :
-      assert (!flush_q || u_jobs.head_retired || (bound_count != '0 && (busy_proc ? proc_failed : finished[0])));
+      assert (!flush_q || u_jobs.head_retired ||
+          (bound_count != '0 && (busy_proc ? proc_failed : finished[0])));
     end
   end
 
@@ -925,7 +926,8 @@ module pfd_sch_fail_fv (
 
   logic seq_running;
 
-  assign seq_running = u_seq.proc_q == StateFront || u_seq.proc_q == StateIter || u_seq.proc_q == StateDrain;
+  assign seq_running = u_seq.proc_q == StateFront || u_seq.proc_q == StateIter ||
+      u_seq.proc_q == StateDrain;
 
   logic head_fresh;
 
@@ -942,7 +944,8 @@ module pfd_sch_fail_fv (
       assert (!busy_proc || (bound_count != '0 && !finished[0] && est_reported[0] && fft_reported[0] &&
           !fail_rx[0] && rx_code == CodeOk && u_seq.slot_released_q == released[0] &&
           (u_seq.proc_q != StateFront || !released[0]) && (u_seq.proc_q != StateDrain || released[0]) &&
-          (!seq_running || first_pass_q == (u_seq.proc_q != StateFront)) && u_seq.fail_q == proc_failed &&
+          (!seq_running || first_pass_q == (u_seq.proc_q != StateFront)) &&
+          u_seq.fail_q == proc_failed &&
           (!proc_failed || u_seq.fail_code_q == proc_code)));
       failure_code_in_step :
       assert (!proc_failed || proc_code == CodeParity || proc_code == CodeAborted ||
@@ -950,7 +953,8 @@ module pfd_sch_fail_fv (
       flush_in_step :
       assert ((flush_q ? (flush_wait_q == '0 ? seq_running && !flush_started_q :
           (u_seq.proc_q == StateHalt || u_seq.proc_q == StateFlush || u_seq.proc_q == StateDone)) :
-          u_seq.proc_q != StateHalt && u_seq.proc_q != StateFlush && flush_wait_q == '0 && !flush_started_q && flush_cycles_q == '0) &&
+          u_seq.proc_q != StateHalt && u_seq.proc_q != StateFlush && flush_wait_q == '0 &&
+          !flush_started_q && flush_cycles_q == '0) &&
           flush_wait_q <= 3'd4 && sch_flush == (u_seq.proc_q == StateFlush) &&
           (u_seq.proc_q != StateHalt || (!flush_started_q && flush_cycles_q == '0 &&
           u_seq.drain_q == 2'(flush_wait_q - 3'd1))) &&
