@@ -1,6 +1,7 @@
 module pfd_sch_buffers_fv (
     input logic         clk,
     input logic         rst_n,
+    input logic         clear,
     input logic         fwd_push,
     input logic [  3:0] fwd_push_stream,
     input logic         fft_fwd_valid,
@@ -47,6 +48,7 @@ module pfd_sch_buffers_fv (
   pfd_sch_spectra u_spectra (
       .clk            (clk),
       .rst_n          (rst_n),
+      .clear          (clear),
       .fwd_push       (fwd_push),
       .fwd_push_stream(fwd_push_stream),
       .fft_fwd_valid  (fft_fwd_valid),
@@ -86,6 +88,10 @@ module pfd_sch_buffers_fv (
   wire [3:0] latest_stream = fwd_push ? fwd_push_stream : latest_stream_q;
   wire [Streams-1:0] start_reads = {pass_fb, pass_ants};
 
+  // a flush drops the transform coming out and pops one waiting transform a cycle
+  wire clear_pop = clear && u_spectra.fwd_queue_valid;
+  logic cleared_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       waiting_q       <= '0;
@@ -95,9 +101,15 @@ module pfd_sch_buffers_fv (
       pass_reads_q    <= '0;
       started_q       <= '0;
       pass_latest_q   <= '0;
+      cleared_q       <= 1'b0;
     end else begin
-      waiting_q <= waiting_q + 3'(fwd_push) - 3'(fft_fwd_valid && !running_q);
-      if (fft_fwd_valid) begin
+      waiting_q <= waiting_q + 3'(fwd_push) - 3'(fft_fwd_valid && !running_q) -
+          3'(clear_pop && !running_q);
+      if (clear) begin
+        running_q   <= 1'b0;
+        next_beat_q <= '0;
+        cleared_q   <= 1'b1;
+      end else if (fft_fwd_valid) begin
         running_q   <= fft_fwd_addr != LastBeat;
         next_beat_q <= fft_fwd_addr + 1'b1;
       end
@@ -108,7 +120,7 @@ module pfd_sch_buffers_fv (
         pass_reads_q  <= {pass_fb, pass_ants};
         pass_latest_q <= latest_stream;
       end
-      if (fft_fwd_valid && fft_fwd_last) begin
+      if ((fft_fwd_valid && fft_fwd_last) || clear_pop) begin
         started_q[u_spectra.fwd_stream] <= 1'b0;
       end
       if (fwd_push) begin
@@ -123,13 +135,20 @@ module pfd_sch_buffers_fv (
       assume (!rst_n);
     end
     if (rst_n) begin
+      // nothing is started or comes out during a flush
+      if (clear) begin
+        assume (!fwd_push && !fft_fwd_valid && !pass_start);
+      end
+
       // a transform leaves as 512 consecutive beats, for a transform that was started
-      if (running_q) begin
+      if (running_q && !clear) begin
         assume (fft_fwd_valid && fft_fwd_addr == next_beat_q);
       end else if (fft_fwd_valid) begin
         assume (fft_fwd_addr == '0 && waiting_q != '0);
       end
-      assume (fft_fwd_last == (fft_fwd_valid && fft_fwd_addr == LastBeat));
+      if (fft_fwd_valid) begin
+        assume (fft_fwd_last == (fft_fwd_addr == LastBeat));
+      end
       // a stream gets a new transform only after the previous one is in its buffer
       if (fwd_push) begin
         assume (fwd_push_stream < 4'(Streams));
@@ -310,7 +329,7 @@ module pfd_sch_buffers_fv (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       word_written_q <= 1'b0;
-    end else if (fwd_push && fwd_push_stream == watch_stream) begin
+    end else if (clear || (fwd_push && fwd_push_stream == watch_stream)) begin
       word_written_q <= 1'b0;
     end else if (watch_write) begin
       word_written_q <= 1'b1;
@@ -338,6 +357,7 @@ module pfd_sch_buffers_fv (
     if (!first_step) begin
       cover (u_spectra.pass_word_read && position == 10'd4 && running_q && head == pass_latest_q);
       cover (watch_read && watch_word == 8'd1 && running_q && head == watch_stream);
+      cover (watch_read && cleared_q && word_written_q);
     end
   end
 
