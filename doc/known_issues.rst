@@ -93,10 +93,11 @@ Weaknesses
 - The flush after a processing watchdog expiry does not reach the bit packer, because a packet in
   flight must end with ``tlast``. A packer that is itself stuck keeps ``dec_bits_idle`` low, so the
   flush waits for it and only reset recovers the block (review finding FL-3).
-- The flush sequence of ``pfd_sch`` (its length, its start only while ``dec_bits_idle`` is high,
-  one retirement per flushed job within 16 cycles of the expiry when no packet is pending or in
-  flight, and no request after the expiry) is checked by assertions of the ``pfd_sch`` checker in
-  simulation only.
+- The fail proof shows the flush sequence of ``pfd_sch`` (its length, its start after
+  ``dec_bits_idle``, one retirement per flushed job with its first failure, within 16 cycles of
+  the expiry when no packet is pending or in flight), but it leaves the processing inputs free, so
+  that no request or beat of the flushed job follows the expiry is checked by the ``pfd_sch``
+  checker in simulation only.
 - An abort reaches ``pfd_sch_seq`` one cycle after ``pfd_sch_jobs`` records it, so a processed job
   that finishes in that cycle retires OK or CRC although the abort named it. The fail proof states
   this exception (``formal/README.rst``).
