@@ -6,12 +6,13 @@ PNR_UNITS ?= ctl map ilv sch ic fft slv dec
 PNR_DIR ?= build/pnr
 NUM_CORES ?= $(NPROC)
 
-.PHONY: pnr $(addprefix pnr-,$(UNITS))
+.PHONY: pnr $(addprefix pnr-,$(UNITS)) $(addprefix pnr-equiv-,$(UNITS))
 
 # units one after the other, so each run has every core
 pnr:
 	@status=0; for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
-	syn/pnr_report.sh $(PNR_DIR) $(PNR_UNITS) || status=1; exit $$status
+	syn/pnr_report.sh $(PNR_DIR) $(PNR_UNITS) || status=1; \
+	for unit in $(PNR_UNITS); do tools/pnr_equiv.sh $(PNR_DIR) $$unit || status=1; done; exit $$status
 
 # the flow's library and LEF lists go to pnr_libs.txt for the report's timing at each corner
 $(addprefix pnr-,$(UNITS)): pnr-%:
@@ -30,3 +31,8 @@ $(addprefix pnr-,$(UNITS)): pnr-%:
 	  echo "LEFS $$($$flow -s PNR_MACROS="$$macros" print-TECH_LEF print-SC_LEF print-ADDITIONAL_LEFS | \
 		sed 's/^[A-Z_]*: *//' | tr '\n' ' ')"; } > pnr_libs.txt
 	@syn/pnr_report.sh $(PNR_DIR) $*
+	@tools/pnr_equiv.sh $(PNR_DIR) $*
+
+# the routed netlist against the unit's RTL, by eqcheck
+$(addprefix pnr-equiv-,$(UNITS)): pnr-equiv-%:
+	@tools/pnr_equiv.sh $(PNR_DIR) $*
