@@ -119,12 +119,21 @@ numpy and scipy.
 | Eb/N0 at BER 1e-3, 16-QAM, 5-tap channel, 4 users, 4 antennas: floating point / bit-true | none set | 4.98 dB / 4.98 dB over 24 blocks per point | `make ber-qam` |
 | ABORT write answered to the retirement of a job being processed, 8 users, 4 antennas | 12,000 cycles (the specification's bound) | 3,679 to 9,315 cycles | `make test-top-abort-sim` |
 | last input beat to status record of an 8-user, 8-iteration job after an abort of every job | 70,000 cycles | 66,336 cycles | `make test-top-abort-sim` |
-| synthesis at 3.0 ns, slow corner, with the fakeram macros | no negative slack | met by the layout estimate with 74 ps to spare, 1,732,602 cells, 208,008 registers, 545,727 um2, 155 macros | `make synth` |
+| stuck job (a handshake held by the testbench at the forward transform, a decoder lane, the inverse transform or the gather): processing watchdog expiry to retirement, no packet in flight | 16 cycles (the specification's bound) | 15 cycles | `make test-top-flush-forward-sim` (and `-decoder`, `-inverse`, `-gather`, `-abort`, `-push`) |
+| last input beat to status record of the 8-user, 8-iteration job received while a stuck job is flushed | 70,000 cycles | 66,334 to 66,474 cycles | `make test-top-flush-forward-sim` (and the other five flush tests) |
+| synthesis at 3.0 ns, slow corner, with the fakeram macros | no negative slack | met by the layout estimate with 75 ps to spare (-508 ps before repair), 1,735,752 cells, 208,341 registers, 546,191 um2, 155 macros | `make synth` |
+| layout of `pfd_ctl`: worst setup slack WC / BC, worst hold slack WC / BC | no negative slack, every net routed, no DRC | 878 / 1,555 ps, 65.5 / 19.7 ps, 22,185 cells, 0 unrouted, 0 DRC; routed netlist proved equal to the RTL | `make pnr-ctl` |
+| layout of `pfd_map` | same | 268 / 1,634 ps, 61.6 / 17.6 ps, 62,663 cells, 0 unrouted, 0 DRC | `make pnr-map` |
+| layout of `pfd_ic` | same | 256 / 1,549 ps, 66.2 / 17.2 ps, 192,527 cells, 3 macros, 0 unrouted, 0 DRC | `make pnr-ic` |
+| layout of `pfd_ilv` | same | 185 / 1,217 ps, 27.4 / 11.7 ps, 91,446 cells, 48 macros, 0 unrouted, 0 DRC | `make pnr-ilv` |
 
 The QPSK BER figures count Eb per payload bit and receive antenna over 200 to 400 blocks per point
-(`dv/ber/README.rst`). Synthesis was run once on the design as committed here and no layout has
-been run, so the timing figure is an estimate. The synthesis, layout and simulation tools are
-described in `tools/README.rst`.
+(`dv/ber/README.rst`). Synthesis was run once on the design as committed here. The block is far
+past the size of one layout run, so `make pnr` lays it out unit by unit from one configuration and
+one set of constraints (`syn/README.rst`). The four units in the table were laid out whole on the
+design as committed here. `pfd_sch`, `pfd_fft`, `pfd_slv` and `pfd_dec` have not been laid out, and
+of the routed netlists only that of `pfd_ctl` has been proved equal to its RTL so far. The
+synthesis, layout and simulation tools are described in `tools/README.rst`.
 
 ## Known issues
 
