@@ -18,8 +18,18 @@ Missed targets
   The 8-iteration and 5-iteration cycle targets are still met (see the README).
 - Timing. ``make synth`` meets 3.0 ns at the slow corner only by the synthesis tool's estimate of
   the layout. ``make pnr`` has laid out ``pfd_ctl``, ``pfd_map``, ``pfd_ic`` and ``pfd_ilv``, each
-  with no negative slack at either corner (README). ``pfd_sch``, ``pfd_fft``, ``pfd_slv`` and
-  ``pfd_dec`` have not been laid out, so their timing rests on the estimate.
+  with no negative slack at either corner (README). ``pfd_fft``, ``pfd_slv`` and ``pfd_dec`` have
+  not been laid out, so their timing rests on the estimate.
+- Hold in the layout of ``pfd_sch`` (one run of ``make pnr-sch``). Setup is met at both corners,
+  but the removal checks of the flops reset by ``rst_n`` miss hold by 629 ps at WC and 359 ps at
+  BC, after the flow's hold repair added chains of buffers. The unit's constraints give ``rst_n``
+  a minimum input delay of 50 ps against an ideal clock, while the clock tree of this macro-heavy
+  unit delays the flops' clock by several hundred picoseconds. In ``pfd_top`` the reset comes from
+  the synchronizer flop on the same clock tree, so the constraint is likely too pessimistic, but
+  that has not been shown.
+- Equivalence of the routed netlists. Only that of ``pfd_ctl`` has been proved equal to its RTL.
+  The check of ``pfd_map`` ended undecided after its 1,800 s budget, with 50 compare points of
+  its arithmetic open, and the others have not been run.
 - Line and branch coverage. ``make coverage`` has not finished on the top-level tests, because the
   Verilator models of ``tb_top`` and ``tb_fft`` built with coverage each compile one generated file
   (about 10 MB for ``tb_top``) for over 30 CPU minutes, and the ``tb_top`` build did not finish
@@ -32,9 +42,8 @@ Missed targets
 Features not yet built
 ----------------------
 
-- Layout of ``pfd_sch``, ``pfd_fft``, ``pfd_slv`` (about 520,000 cells) and ``pfd_dec`` (about
-  740,000 cells), the equivalence checks of the routed netlists, the gate-level test of the
-  synthesized block and its start from unknown values.
+- Layout of ``pfd_fft``, ``pfd_slv`` (about 520,000 cells) and ``pfd_dec`` (about 740,000 cells),
+  the gate-level test of the synthesized block and its start from unknown values.
 - The proof of a bound on completion time. It needs a parameter for the number of users in the
   sequencing modules of ``pfd_sch`` and bounded-latency stand-ins for the engines
   (``formal/README.rst``), and is checked in simulation only, by the cycle targets of the

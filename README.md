@@ -126,13 +126,16 @@ numpy and scipy.
 | layout of `pfd_map` | same | 268 / 1,634 ps, 61.6 / 17.6 ps, 62,663 cells, 0 unrouted, 0 DRC | `make pnr-map` |
 | layout of `pfd_ic` | same | 256 / 1,549 ps, 66.2 / 17.2 ps, 192,527 cells, 3 macros, 0 unrouted, 0 DRC | `make pnr-ic` |
 | layout of `pfd_ilv` | same | 185 / 1,217 ps, 27.4 / 11.7 ps, 91,446 cells, 48 macros, 0 unrouted, 0 DRC | `make pnr-ilv` |
+| layout of `pfd_sch` | same | missed: setup 205 / 1,083 ps, hold -629 / -359 ps on the removal paths from `rst_n`, 109,353 cells, 60 macros, 0 unrouted, 0 DRC | `make pnr-sch` |
 
 The QPSK BER figures count Eb per payload bit and receive antenna over 200 to 400 blocks per point
 (`dv/ber/README.rst`). Synthesis was run once on the design as committed here. The block is far
 past the size of one layout run, so `make pnr` lays it out unit by unit from one configuration and
-one set of constraints (`syn/README.rst`). The four units in the table were laid out whole on the
-design as committed here. `pfd_sch`, `pfd_fft`, `pfd_slv` and `pfd_dec` have not been laid out, and
-of the routed netlists only that of `pfd_ctl` has been proved equal to its RTL so far. The
+one set of constraints (`syn/README.rst`). The five units in the table were laid out whole on the
+design as committed here, and `pfd_sch` misses hold (`doc/known_issues.rst`). `pfd_fft`, `pfd_slv`
+and `pfd_dec` have not been laid out. Of the routed netlists, that of `pfd_ctl` is proved equal to
+its RTL, the check of `pfd_map` was undecided after its 1,800 s budget, and the others have not
+been checked. The
 synthesis, layout and simulation tools are described in `tools/README.rst`.
 
 ## Known issues
