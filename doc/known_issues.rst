@@ -39,6 +39,12 @@ Missed targets
   the modules that they build in ``fft``, ``slv``, ``map``, ``dec`` and ``common``. Of what they
   miss, the 32-bit age counter of ``pfd_fft_framer`` saturates only after 2^32 cycles.
 
+- CI time. A run of ``.ci/run`` on a clean clone took about 68 minutes on the 8-core development
+  machine, against an aim of 60. The test lane alone took 3,830 s, and its slots waited for the
+  single Verilator build of ``tb_top`` for about 28 minutes of that. The lint, elaboration and
+  proof lane took 1,600 s and the mutant lane 1,091 s beside it. Other work ran on the machine
+  during part of that run.
+
 Features not yet built
 ----------------------
 
