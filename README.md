@@ -117,7 +117,7 @@ numpy and scipy.
 | Eb/N0 at BER 1e-3, 5-tap channel, 6 users, 4 antennas: floating point / bit-true | gap at most 0.5 dB | -0.47 dB / -0.46 dB | `make ber` |
 | Eb/N0 at BER 1e-3, SUI-5, 2 users, 2 antennas: floating point / bit-true | gap at most 0.5 dB | 5.54 dB / 5.53 dB | `make ber` |
 | Eb/N0 at BER 1e-3, 16-QAM, 5-tap channel, 4 users, 4 antennas: floating point / bit-true | none set | 4.98 dB / 4.98 dB over 24 blocks per point | `make ber-qam` |
-| ABORT write answered to the retirement of a job being processed, 8 users, 4 antennas | 12,000 cycles (the specification's bound) | 3,679 to 9,315 cycles | `make test-top-abort-sim` |
+| ABORT write answered to the retirement of a job being processed, 8 users, 4 antennas | 12,000 cycles (the specification's bound) | 3,680 to 9,316 cycles | `make test-top-abort-sim` |
 | last input beat to status record of an 8-user, 8-iteration job after an abort of every job | 70,000 cycles | 66,336 cycles | `make test-top-abort-sim` |
 | stuck job (a handshake held by the testbench at the forward transform, a decoder lane, the inverse transform or the gather): processing watchdog expiry to retirement, no packet in flight | 16 cycles (the specification's bound) | 15 cycles | `make test-top-flush-forward-sim` (and `-decoder`, `-inverse`, `-gather`, `-abort`, `-push`) |
 | last input beat to status record of the 8-user, 8-iteration job received while a stuck job is flushed | 70,000 cycles | 66,334 to 66,474 cycles | `make test-top-flush-forward-sim` (and the other five flush tests) |
