@@ -380,8 +380,10 @@ Reset
 
 While ``rst_n`` is low every ``tready`` and ``tvalid`` output, ``s_axi_awready``,
 ``s_axi_wready``, ``s_axi_arready``, ``s_axi_bvalid``, ``s_axi_rvalid`` and ``irq`` are low. The
-release of ``rst_n`` is synchronized inside the block. The ready outputs rise after the third
-rising edge after the release, so the first transfer on any port is accepted on the fourth edge.
+release of ``rst_n`` is synchronized inside the block (two flops), and each unit registers the
+synchronized reset twice more before it reaches the unit's logic, so every unit leaves reset on
+the same edge. The ready outputs rise after the fifth rising edge after the release, so the first
+transfer on any port is accepted on the sixth edge.
 
 Reset clears the job queue, every buffer's ownership, the framers (which then discard up to the
 next valid start beat), the counters and the registers, which take their reset values: CTRL 0,

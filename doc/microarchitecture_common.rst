@@ -3,7 +3,7 @@ Common leaf modules
 
 The units share the leaf modules under ``rtl/common``, listed in ``rtl/common.f``. Every RAM of the
 design sits behind one of the two RAM wrappers, and every asynchronous reset behind the reset
-synchronizer. Each module with a handshake or an invariant has a bound checker in ``dv/checkers``
+synchronizer and a unit's local reset release. Each module with a handshake or an invariant has a bound checker in ``dv/checkers``
 (``dv/checkers/common_checkers.f``), which a testbench adds to its file list.
 
 Reset synchronizer
@@ -19,6 +19,29 @@ clk         in   1     clock
 rst_n       in   1     asynchronous reset, active low
 rst_sync_n  out  1     reset with synchronous release
 =========== ==== ===== ==============================
+
+Local reset release
+-------------------
+
+``pfd_rst_sync`` drives one net to every unit. Each unit registers it locally with
+``pfd_rst_local``, so that the net from ``pfd_top`` reaches only a few flops of each unit and the
+unit's own large reset fan-out is launched and captured on the unit's clock tree. ``pfd_rst_local``
+has two stages: one flop (stage 1) and ``FANOUT`` flops (stage 2) that each take stage 1's output.
+Every flop of both stages is cleared asynchronously by the module's ``rst_n`` input and takes its
+release from the stage before, so the outputs fall with ``rst_n`` and rise on the second rising edge
+of ``clk`` after ``rst_n`` rises. Each of the eight units instantiates ``pfd_rst_local`` once, at
+its boundary, and gives each of its submodule instances (and its own registers) one of the
+``FANOUT`` outputs; no other reset reaches a unit's flops. Every unit has the same two stages, so
+with the two flops of ``pfd_rst_sync`` all units leave reset on the fourth rising edge after the
+block's ``rst_n`` rises, and the ready outputs, registered once more, rise after the fifth.
+
+=========== ==== ======= ===============================================
+port        dir  width   use
+=========== ==== ======= ===============================================
+clk         in   1       clock
+rst_n       in   1       synchronized reset from ``pfd_top``, active low
+rst_local_n out  FANOUT  reset of one submodule instance each
+=========== ==== ======= ===============================================
 
 Single-port RAM
 ---------------
@@ -186,6 +209,8 @@ Checkers
 checker          properties
 ================ ==================================================================================
 pfd_rst_sync     held low while ``rst_n`` is low, released on the second edge after ``rst_n`` rises
+pfd_rst_local    every output held low while ``rst_n`` is low, all released together on the
+                 second edge after ``rst_n`` rises
 pfd_ram_sp       known ``en``, ``we`` and ``addr``, address below ``DEPTH``, ``perr`` only after a
                  read, a read of a written word returns it unless ``perr`` is asserted
 pfd_ram_tp       as for ``pfd_ram_sp`` on both ports, with the old word on a same-address read
