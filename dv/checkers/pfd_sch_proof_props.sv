@@ -227,3 +227,354 @@ bind pfd_sch_spectra pfd_sch_buffers_props u_buffers_props (
     .pass_busy      (pass_busy_q),
     .complete       (complete_q)
 );
+
+// ownership of Y by a pass and of each user's soft symbols by its latest gather
+module pfd_sch_inverse_props (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         proc_clear,
+    input logic         job_begin,
+    input logic [  2:0] proc_state,
+    input logic [  3:0] head_code,
+    input logic [116:0] head_desc,
+    input logic         pass_start,
+    input logic [  7:0] next_running,
+    input logic         y_valid,
+    input logic [  9:0] y_pos,
+    input logic         y_write,
+    input logic         y_read,
+    input logic [  8:0] y_read_addr,
+    input logic [  2:0] y_read_user,
+    input logic         inv_read_busy,
+    input logic [  2:0] inv_stream_user,
+    input logic         input_end,
+    input logic         inv_valid,
+    input logic         inv_last,
+    input logic [  8:0] inv_addr,
+    input logic [  2:0] out_user,
+    input logic         gather_start,
+    input logic [  2:0] gather_start_user,
+    input logic         soft_start,
+    input logic         gather_valid,
+    input logic [  8:0] gather_addr,
+    input logic         gather_last,
+    input logic [  2:0] gather_user,
+    input logic         soft_write,
+    input logic         soft_read,
+    input logic [  1:0] done_valid,
+    input logic [  5:0] done_user
+);
+
+  localparam int Users = 8;
+  localparam logic [3:0] CodeOk = 4'd0;
+  localparam int DescUsers = 24;
+  localparam int DescAnts = 32;
+  localparam int DescUser0 = 44;
+  localparam int DescUserWidth = 9;
+
+  function automatic logic [2:0] lowest(input logic [Users-1:0] mask);
+    lowest = '0;
+    for (int user = Users - 1; user >= 0; user--) begin
+      if (mask[user]) begin
+        lowest = 3'(user);
+      end
+    end
+  endfunction
+
+  // the pass, the users that take Y in user order, the inverse engine and the gathers
+  logic             y_open_q;
+  logic [Users-1:0] readers_q;
+  logic             stream_open_q;
+  logic [      1:0] out_count_q;
+  logic [      2:0] out_queue_q         [2];
+  logic [Users-1:0] out_done_q;
+  logic [      1:0] gather_count_q;
+  logic [      1:0] gather_started_q;
+  logic [      2:0] gather_queue_q      [2];
+  logic [Users-1:0] handed_q;
+  logic [Users-1:0] has_soft_q;
+  logic [Users-1:0] owed_q;
+  logic [Users-1:0] decided_q;
+  logic [    511:0] y_written_q;
+  logic [    255:0] soft_written_q      [Users];
+  logic [    255:0] gather_seen_q;
+
+  wire        [2:0] reader = lowest(readers_q);
+  wire              output_end = inv_valid && inv_last;
+  wire              gather_end = gather_valid && gather_last;
+  wire              gather_word = gather_valid && gather_addr[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      y_open_q       <= 1'b0;
+      readers_q      <= '0;
+      stream_open_q  <= 1'b0;
+      out_count_q    <= '0;
+      out_done_q     <= '0;
+      gather_count_q <= '0;
+      gather_started_q <= '0;
+      handed_q       <= '0;
+      owed_q         <= '0;
+      decided_q      <= '0;
+      y_written_q    <= '0;
+      gather_seen_q  <= '0;
+    end else if (proc_clear) begin
+      y_open_q       <= 1'b0;
+      readers_q      <= '0;
+      stream_open_q  <= 1'b0;
+      out_count_q    <= '0;
+      out_done_q     <= '0;
+      gather_count_q <= '0;
+      gather_started_q <= '0;
+      handed_q       <= '0;
+      owed_q         <= '0;
+      decided_q      <= '0;
+      y_written_q    <= '0;
+      gather_seen_q  <= '0;
+    end else begin
+      if (job_begin) begin
+        out_done_q <= '0;
+        decided_q  <= '0;
+      end
+      if (pass_start) begin
+        y_open_q      <= 1'b1;
+        readers_q     <= next_running;
+        stream_open_q <= 1'b1;
+        out_done_q    <= '0;
+        handed_q      <= '0;
+        owed_q        <= next_running & has_soft_q;
+        decided_q     <= '0;
+        y_written_q   <= '0;
+      end
+      if (y_write) begin
+        y_written_q[y_pos[9:1]] <= 1'b1;
+      end
+      if (y_valid && y_pos == 10'd1023) begin
+        y_open_q <= 1'b0;
+      end
+      if (input_end) begin
+        readers_q[reader] <= 1'b0;
+        stream_open_q     <= 1'b0;
+      end
+
+      if (output_end) begin
+        out_done_q[out_queue_q[0]] <= 1'b1;
+        owed_q[out_queue_q[0]]     <= 1'b0;
+        out_queue_q[0]             <= out_queue_q[1];
+      end
+      if (input_end) begin
+        out_queue_q[2'(out_count_q-2'(output_end))] <= reader;
+      end
+      out_count_q <= out_count_q + 2'(input_end) - 2'(output_end);
+
+      if (gather_end) begin
+        gather_queue_q[0] <= gather_queue_q[1];
+        gather_seen_q     <= '0;
+      end else if (gather_word) begin
+        gather_seen_q[gather_addr[8:1]] <= 1'b1;
+      end
+      if (gather_start) begin
+        gather_queue_q[2'(gather_count_q-2'(gather_end))] <= gather_start_user;
+        handed_q[gather_start_user] <= 1'b1;
+      end
+      gather_count_q <= gather_count_q + 2'(gather_start) - 2'(gather_end);
+      gather_started_q <= gather_started_q + 2'(soft_start) - 2'(gather_end);
+
+      for (int lane = 0; lane < 2; lane++) begin
+        if (done_valid[lane]) begin
+          decided_q[done_user[lane*3+:3]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      has_soft_q <= '0;
+      for (int user = 0; user < Users; user++) begin
+        soft_written_q[user] <= '0;
+      end
+    end else begin
+      if (job_begin) begin
+        has_soft_q <= '0;
+      end else if (gather_start) begin
+        has_soft_q[gather_start_user] <= 1'b1;
+      end
+      if (gather_start) begin
+        soft_written_q[gather_start_user] <= '0;
+      end else if (soft_write) begin
+        soft_written_q[gather_user][gather_addr[8:1]] <= 1'b1;
+      end
+    end
+  end
+
+  logic [Users-1:0] caps_ok;
+
+  always_comb begin
+    for (int user = 0; user < Users; user++) begin
+      caps_ok[user] = !head_desc[DescUsers+user] ||
+          (head_desc[DescUser0+user*DescUserWidth+:4] >= 4'd1 &&
+          head_desc[DescUser0+user*DescUserWidth+:4] <= 4'd8);
+    end
+  end
+
+  // neighbours of the sequencer and the buffers as the Y and soft-symbol proofs assume them
+  inverse_job_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) job_begin && head_code == CodeOk |->
+      head_desc[DescUsers+:Users] != '0 && head_desc[DescAnts+:4] != '0 && caps_ok == '1)
+  else $error("%m: valid job without a user, an antenna or a cap of 1 to 8");
+
+  inverse_head_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) proc_state != 3'd0 |-> $stable(head_desc))
+  else $error("%m: head descriptor changed while the job is processed");
+
+  combiner_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) y_valid |-> y_open_q)
+  else $error("%m: Y position %0d outside a pass", $sampled(y_pos));
+
+  combiner_once :
+  assert property (@(posedge clk) disable iff (!rst_n) y_write |-> !y_written_q[y_pos[9:1]])
+  else $error("%m: Y word %0d written twice in a pass", $sampled(y_pos[9:1]));
+
+  combiner_last_last :
+  assert property (@(posedge clk) disable iff (!rst_n) y_valid && y_pos == 10'd1023 |-> &y_written_q[510:0])
+  else $error("%m: last Y position before every other word was written");
+
+  inverse_output_after_input :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_valid |-> out_count_q != '0)
+  else $error("%m: inverse output without an ended input");
+
+  gather_beat_handed :
+  assert property (@(posedge clk) disable iff (!rst_n) gather_valid |-> gather_count_q != '0 &&
+      gather_started_q != '0)
+  else $error("%m: gather beat without a gather handed out and started in the forward engine");
+
+  gather_beat_once :
+  assert property (@(posedge clk) disable iff (!rst_n) gather_word |-> !gather_seen_q[gather_addr[8:1]])
+  else $error("%m: gather word %0d twice in a gather", $sampled(gather_addr[8:1]));
+
+  gather_last_last :
+  assert property (@(posedge clk) disable iff (!rst_n) gather_end |-> &gather_seen_q[254:0])
+  else $error("%m: last gather beat before every other word");
+
+  no_gather_during_combiner :
+  assert property (@(posedge clk) disable iff (!rst_n) y_valid |-> gather_count_q == '0)
+  else $error("%m: gather in flight while Y comes out of the combiner");
+
+  decision_in_iteration :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid != '0 |-> proc_state == 3'd2)
+  else $error("%m: decision outside the iterations of a job");
+
+  decision_after_output :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid[0] |->
+      out_done_q[done_user[2:0]] && !decided_q[done_user[2:0]])
+  else $error("%m: lane 0 decision for user %0d before its inverse output or twice", $sampled(done_user[2:0]));
+
+  decision_after_output_lane1 :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid[1] |->
+      out_done_q[done_user[5:3]] && !decided_q[done_user[5:3]] &&
+      (!done_valid[0] || done_user[5:3] != done_user[2:0]))
+  else $error("%m: lane 1 decision for user %0d before its inverse output or twice", $sampled(done_user[5:3]));
+
+  // Y: owned by a pass until each of its users has taken its input, written only by that pass before
+  // any read, read by the users of the pass in user order after the pass wrote the word
+  y_released_before_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_start |-> readers_q == '0 && !y_open_q && !inv_read_busy)
+  else $error("%m: pass started while Y of the previous pass is still read by users %b", $sampled(readers_q));
+
+  y_written_while_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) y_write |-> stream_open_q && !inv_read_busy)
+  else $error("%m: Y written while it is read");
+
+  y_stream_of_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) y_write |-> inv_stream_user == reader)
+  else $error("%m: stream for user %0d, the pass's first user is %0d", $sampled(inv_stream_user), $sampled(reader));
+
+  y_read_by_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) y_read |->
+      !stream_open_q && readers_q != '0 && y_read_user == reader)
+  else $error("%m: Y read for user %0d, the next user of the pass is %0d", $sampled(y_read_user), $sampled(reader));
+
+  y_read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) y_read |-> y_written_q[y_read_addr])
+  else $error("%m: Y word %0d read before the pass wrote it", $sampled(y_read_addr));
+
+  inverse_pending_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) input_end |-> out_count_q != 2'd2 || output_end)
+  else $error("%m: third inverse transform pending");
+
+  inverse_output_user :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_valid |-> out_user == out_queue_q[0])
+  else $error("%m: inverse output taken as user %0d, it is user %0d's", $sampled(out_user), $sampled(out_queue_q[0]));
+
+  // soft symbols: written by the gather handed out for the user, read by the next time pass of the
+  // user after they were written, and released before the next gather of the user
+  soft_written_by_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_write |-> gather_count_q != '0 &&
+      gather_user == gather_queue_q[0])
+  else $error("%m: soft symbols written for user %0d, the gather is user %0d's", $sampled(gather_user),
+              $sampled(gather_queue_q[0]));
+
+  soft_read_by_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_valid |-> soft_read == has_soft_q[out_queue_q[0]])
+  else $error("%m: time pass read of user %0d's soft symbols %0d, expected %0d", $sampled(out_queue_q[0]),
+              $sampled(soft_read), $sampled(has_soft_q[out_queue_q[0]]));
+
+  soft_read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_read |-> soft_written_q[out_user][inv_addr[8:1]])
+  else $error("%m: soft symbols %0d of user %0d read before the gather wrote them", $sampled(inv_addr[8:1]),
+              $sampled(out_user));
+
+  soft_released_before_gather :
+  assert property (@(posedge clk) disable iff (!rst_n) gather_start |->
+      !owed_q[gather_start_user] && !handed_q[gather_start_user])
+  else $error("%m: gather of user %0d handed out before the time pass read its soft symbols, or twice",
+              $sampled(gather_start_user));
+
+  gather_room :
+  assert property (@(posedge clk) disable iff (!rst_n) gather_start |-> gather_count_q != 2'd2 || gather_end)
+  else $error("%m: third gather handed out");
+
+  y_read_seen :
+  cover property (@(posedge clk) disable iff (!rst_n) y_read && y_read_addr == 9'd511 && y_written_q[511]);
+
+  soft_read_seen :
+  cover property (@(posedge clk) disable iff (!rst_n) soft_read && soft_written_q[out_user][inv_addr[8:1]]);
+
+endmodule
+
+bind pfd_sch pfd_sch_inverse_props u_inverse_props (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .proc_clear       (proc_clear),
+    .job_begin        (u_seq.job_begin),
+    .proc_state       (u_seq.proc_q),
+    .head_code        (head_code),
+    .head_desc        (head_desc),
+    .pass_start       (pass_start),
+    .next_running     (u_seq.next_running),
+    .y_valid          (y_valid),
+    .y_pos            (ic_y_pos),
+    .y_write          (u_buf.u_ybuf.y_write),
+    .y_read           (u_buf.u_ybuf.read_issue),
+    .y_read_addr      (u_buf.u_ybuf.read_addr_q),
+    .y_read_user      (u_buf.u_ybuf.read_user_q),
+    .inv_read_busy    (inv_read_busy),
+    .inv_stream_user  (inv_stream_user),
+    .input_end        (u_buf.u_ybuf.send_last),
+    .inv_valid        (inv_valid),
+    .inv_last         (fft_inv_last),
+    .inv_addr         (fft_inv_addr),
+    .out_user         (u_buf.out_user),
+    .gather_start     (sch_gather_start),
+    .gather_start_user(sch_gather_user),
+    .soft_start       (sch_fwd_start && sch_fwd_src),
+    .gather_valid     (gather_valid),
+    .gather_addr      (ilv_gather_addr),
+    .gather_last      (ilv_gather_last),
+    .gather_user      (gather_user),
+    .soft_write       (u_buf.u_soft.gather_write),
+    .soft_read        (u_buf.u_soft.tz_read),
+    .done_valid       (done_valid),
+    .done_user        (dec_done_user)
+);
