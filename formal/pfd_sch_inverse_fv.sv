@@ -509,8 +509,8 @@ module pfd_sch_inverse_fv (
         end
       end
 
-      // the head job stays in place while it is processed
-      if (u_seq.proc_q != ProcIdle) begin
+      // the head job stays in place from its start until it has finished
+      if (u_seq.proc_q != ProcIdle && u_seq.proc_q != ProcDone) begin
         assume (head_desc == head_desc_q);
       end
 
