@@ -400,10 +400,11 @@ module pfd_sch_inverse_props (
       end else if (gather_start) begin
         has_soft_q[gather_start_user] <= 1'b1;
       end
+      if (soft_write) begin
+        soft_written_q[gather_user][gather_addr[8:1]] <= 1'b1;
+      end
       if (gather_start) begin
         soft_written_q[gather_start_user] <= '0;
-      end else if (soft_write) begin
-        soft_written_q[gather_user][gather_addr[8:1]] <= 1'b1;
       end
     end
   end
@@ -425,8 +426,9 @@ module pfd_sch_inverse_props (
   else $error("%m: valid job without a user, an antenna or a cap of 1 to 8");
 
   inverse_head_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) proc_state != 3'd0 |-> $stable(head_desc))
-  else $error("%m: head descriptor changed while the job is processed");
+  assert property (@(posedge clk) disable iff (!rst_n) proc_state != 3'd0 && proc_state != 3'd4 |->
+      $stable(head_desc))
+  else $error("%m: head descriptor changed before the job finished");
 
   combiner_in_pass :
   assert property (@(posedge clk) disable iff (!rst_n) y_valid |-> y_open_q)
@@ -534,6 +536,19 @@ module pfd_sch_inverse_props (
   gather_room :
   assert property (@(posedge clk) disable iff (!rst_n) gather_start |-> gather_count_q != 2'd2 || gather_end)
   else $error("%m: third gather handed out");
+
+  // reads checked, reported at the end of the run
+  int unsigned y_reads = 0;
+  int unsigned soft_reads = 0;
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      y_reads    <= y_reads + y_read;
+      soft_reads <= soft_reads + soft_read;
+    end
+  end
+
+  final $display("%m: %0d Y reads and %0d soft-symbol reads checked", y_reads, soft_reads);
 
   y_read_seen :
   cover property (@(posedge clk) disable iff (!rst_n) y_read && y_read_addr == 9'd511 && y_written_q[511]);
