@@ -106,7 +106,6 @@ module pfd_ctl_queue_fv (
 
   // jobs taken by pfd_sch and not yet retired, in take order
   logic [PointerWidth-1:0] take_order          [Depth];
-  logic [PointerWidth-1:0] take_slot           [Depth];
   logic [PointerWidth-1:0] order_read;
   logic [PointerWidth-1:0] order_write;
   logic [  CountWidth-1:0] order_count;
@@ -198,7 +197,6 @@ module pfd_ctl_queue_fv (
       if (take_here) begin
         taken[offer_index]      <= 1'b1;
         take_order[order_write] <= offer_index;
-        take_slot[offer_index]  <= order_write;
         order_write             <= order_write + 1'b1;
       end
       order_count <= order_count + CountWidth'(take_here) - CountWidth'(retire_valid);
@@ -306,14 +304,22 @@ module pfd_ctl_queue_fv (
     end
   end
 
-  // the pending retirement sits before the list, and after it come as many taken jobs as the list
-  // holds, all before the take pointer
+  // the pending retirement sits before the list, and the list ends before the take pointer
+  logic [CountWidth-1:0] pending_position;
+  logic [CountWidth-1:0] first_position;
+  logic [CountWidth-1:0] last_position;
+
+  assign pending_position = CountWidth'(PointerWidth'(retire_index - head));
+  assign first_position = CountWidth'(PointerWidth'(take_order[order_read] - head));
+  assign last_position =
+      CountWidth'(PointerWidth'(take_order[PointerWidth'(order_write - 1'b1)] - head));
+
   always @* begin
     if (rst_n) begin
       ring_pending_bound :
-      assert (!retire_pending || CountWidth'(PointerWidth'(retire_index - head)) + order_count <
-          take_passed);
-      pending_slot : assert (!retire_pending || take_slot[retire_index] == order_read - 1'b1);
+      assert (!retire_pending || (pending_position < take_passed &&
+          (order_count == '0 || pending_position < first_position)));
+      list_end_bound : assert (order_count == '0 || last_position < take_passed);
     end
   end
 
@@ -333,20 +339,21 @@ module pfd_ctl_queue_fv (
     assign position = PointerWidth'(index) - head;
     assign ring_position = PointerWidth'(index) - order_read;
 
-    // take order list slot [index]: its job lies before the take pointer with room for the jobs
-    // listed after it, and the job names this slot as its own, so no job is listed twice
-    logic                    in_list;
-    logic [  CountWidth-1:0] listed_position;
-    logic [  CountWidth-1:0] listed_after;
+    // take order list slot [index]: its job lies before the job of the next slot, so the list is in
+    // queue order and no job is listed twice
+    localparam int NextIndex = (index + 1) % Depth;
 
-    assign in_list = CountWidth'(ring_position) < order_count || order_count == CountWidth'(Depth);
+    logic                    next_in_list;
+    logic [  CountWidth-1:0] listed_position;
+    logic [  CountWidth-1:0] next_position;
+
+    assign next_in_list = CountWidth'(ring_position) + 1'b1 < order_count;
     assign listed_position = CountWidth'(PointerWidth'(take_order[index] - head));
-    assign listed_after = order_count - CountWidth'(ring_position) - 1'b1;
+    assign next_position = CountWidth'(PointerWidth'(take_order[NextIndex] - head));
 
     always @* begin
       if (rst_n) begin
-        list_slot_bound : assert (!in_list || listed_position + listed_after < take_passed);
-        list_slot_owner : assert (!in_list || take_slot[take_order[index]] == PointerWidth'(index));
+        list_in_order : assert (!next_in_list || listed_position < next_position);
       end
     end
 
