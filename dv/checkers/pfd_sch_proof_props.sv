@@ -363,7 +363,7 @@ module pfd_sch_inverse_props (
         out_queue_q[0]             <= out_queue_q[1];
       end
       if (input_end) begin
-        out_queue_q[2'(out_count_q-2'(output_end))] <= reader;
+        out_queue_q[1'(out_count_q - 2'(output_end))] <= reader;
       end
       out_count_q <= out_count_q + 2'(input_end) - 2'(output_end);
 
@@ -374,7 +374,7 @@ module pfd_sch_inverse_props (
         gather_seen_q[gather_addr[8:1]] <= 1'b1;
       end
       if (gather_start) begin
-        gather_queue_q[2'(gather_count_q-2'(gather_end))] <= gather_start_user;
+        gather_queue_q[1'(gather_count_q - 2'(gather_end))] <= gather_start_user;
         handed_q[gather_start_user] <= 1'b1;
       end
       gather_count_q <= gather_count_q + 2'(gather_start) - 2'(gather_end);
@@ -538,8 +538,8 @@ module pfd_sch_inverse_props (
   else $error("%m: third gather handed out");
 
   // reads checked, reported at the end of the run
-  int unsigned y_reads = 0;
-  int unsigned soft_reads = 0;
+  int unsigned y_reads;
+  int unsigned soft_reads;
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
