@@ -54,8 +54,6 @@ Features not yet built
   sequencing modules of ``pfd_sch`` and bounded-latency stand-ins for the engines
   (``formal/README.rst``), and is checked in simulation only, by the cycle targets of the
   top-level tests.
-- A proof of ownership for the ``Y`` and soft-symbol buffers of ``pfd_sch``. They are checked by
-  the access assertions of their checkers and by the bit-exact comparison of every top-level test.
 
 Weaknesses
 ----------
@@ -80,11 +78,11 @@ Weaknesses
   port from them. The banks proof assumes that no stream starts on a bank with a commit pending,
   which the assertion ``stream_start_not_loading`` checks in simulation. Whether the time from a
   push to the job's first decode always exceeds the wait has not been shown.
-- The queue proof closes with strengthening assertions that bound the reference model's list of
-  taken jobs slot by slot, in place of a count and an order of neighbouring entries. Its prove task
-  needs about 100 s of processor time. It took 152 s on a busy machine, 348 s on a heavily loaded
-  one and 461 s beside the other proofs at a load average of about 30. No engine or reformulation
-  tried was faster (``formal/README.rst``).
+- The queue proof's prove task is a single induction query of 35 to 50 s of processor time, so its
+  run time grows with the load of the machine. Beside one other proof it took 39 s at a load average
+  of about 11 and 82 s at about 25, and in a run of ``make -j2 formal`` at about 25 it took 57 s
+  (``formal/README.rst``). Before its strengthening was changed it took 461 s beside the other
+  proofs at a load average of about 30. CI gives every proof 1,500 s.
 - The binder's prove task (property-directed reachability) took 582 s beside the other proofs at a
   load average of about 30, and once reached the 600 s limit of a run alone. Run alone on a
   lighter load it passed in 254 s and 281 s. CI gives every proof 1,500 s, because the proofs
