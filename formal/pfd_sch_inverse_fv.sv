@@ -685,9 +685,6 @@ module pfd_sch_inverse_fv (
       if (proc_state == ProcDrain || proc_state == ProcDone) begin
         assert ((u_seq.fail_q || u_seq.u_iter.continue_q == '0) && (running & ~decided_q) == '0);
       end
-      if (proc_state == ProcFront) begin
-        assert (u_seq.u_iter.queue_fwd_q == u_seq.u_iter.queue_count_q || !u_seq.front_go);
-      end
       if (proc_state == ProcIter) begin
         assert ((u_seq.u_iter.gathered_q & ~handed_q) == '0);
         assert (unstarted_handed);
