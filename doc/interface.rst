@@ -260,17 +260,36 @@ bit 2 when it concerns a bank named by a queued or active job, or when a commit 
 same applies to TRELLIS_DATA writes to a table that a queued or active job uses. Reads of
 TRELLIS_DATA return the entry at TRELLIS_ADDR.
 
+No decoder pass or feedback gather starts on a bank from the cycle after a PERM_COMMIT of it until
+its build ends, and the build starts only when no pass or gather reads the bank. A pass or gather
+that needs the bank waits for the build, as it does for a rebuild, and one that still reads the bank
+delays the build until it ends. Apart from a rebuild that is running, such a read is the only thing
+that delays the build of a commit.
+
+A PERM_COMMIT that concerns a valid bank builds it again. This happens when PERM_COMMIT is written
+once more after a commit that passed its check, with no PERM_CTRL or PERM_DATA write in between, so
+that the load of PERM_CTRL still holds exactly the table length. The bank keeps its valid flag
+during such a commit, and its build writes the same inverse table. A job that names the bank and is
+pushed while the commit is pending or building passes validation. Its passes and gathers on the
+bank wait for the build to end, and the job then completes as if the commit had not been written,
+with status OK and the same decoded bits. A job that names the bank and is still queued or active
+when PERM_COMMIT is written makes that write refused under the rule above. A PERM_COMMIT after a PERM_CTRL to the bank leaves the
+bank invalid until its build ends, so a job that names the bank and is pushed before then is
+INVALID.
+
 A parity error in one direction of a valid bank makes the block rebuild that direction from the
 other, and passes and gathers that need the bank wait until the rebuild ends. STATUS bit 17 is set
 from the start of a rebuild until its end, and bits 23:20 give the bank under rebuild. The bank
 keeps its valid flag during the rebuild, so a job pushed then that names it is not INVALID, and its
 passes and gathers on the bank wait. A rebuild refuses no register write. A PERM_COMMIT that
-arrives during a rebuild completes with OKAY and its build starts when the rebuild ends, so the
-commit stays pending for up to about two build times. STATUS then has bits 16 and 17 set, and bits
-23:20 give the bank under rebuild until the rebuild ends and the committed bank after it. A
-PERM_DATA write during a rebuild loads the bank of PERM_CTRL as at any other time. A PERM_CTRL to
-the bank under rebuild stops the rebuild. Damage to both directions, or a rebuild that fails its
-check, clears the bank's valid flag in PERM_VALID. A job is checked against PERM_VALID only when it
+arrives during a rebuild completes with OKAY and its build starts in the cycle after the rebuild
+ends, so the commit stays pending for up to about two build times. STATUS then has bits 16 and 17
+set, and bits 23:20 give the bank under rebuild until the rebuild ends and the committed bank
+after it, with bit 17 clear. The committed bank is held from its PERM_COMMIT write on, so a job
+that names it and is pushed during the rebuild waits for the end of the commit's build, not of the
+rebuild. A PERM_DATA write during a rebuild loads the bank of PERM_CTRL as at any other time. A
+PERM_CTRL to the bank under rebuild stops the rebuild. Damage to both directions, or a rebuild that
+fails its check, clears the bank's valid flag in PERM_VALID. A job is checked against PERM_VALID only when it
 is pushed. A decoder pass or feedback gather of a queued or active job that starts on a bank whose
 valid flag has since cleared uses zero values and counts as a parity error, so the job retires with
 PARITY.
@@ -413,6 +432,10 @@ under rebuild                                has its full count, and a PERM_COMM
 push of a job that names a bank under        accepted (the bank is valid), the job's passes
 rebuild                                      and gathers on the bank wait for the rebuild
 PERM_COMMIT right after the last PERM_DATA   the table's last word is written before the build
+push of a job that names a bank whose        accepted if the bank is valid, the job's passes
+commit is pending or building                and gathers on the bank wait for the build
+PERM_COMMIT while a pass or gather reads     accepted if no queued or active job names the
+its bank                                     bank, the build starts when the read ends
 pass or gather on a bank that became invalid zero values, the job retires with PARITY
 abort of a job that has retired              no effect
 abort of an INVALID job                      no effect, the job retires INVALID

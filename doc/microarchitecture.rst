@@ -1211,17 +1211,32 @@ depends on the old contents of the destination, and it reads only words that it 
 A build takes two cycles per entry and two per source word, 4,356 cycles for a bit table and 2,180
 for a symbol table, whether it follows a commit or rebuilds a damaged direction. ``ilv_perm_busy``
 is high from a PERM_COMMIT until the end of its build and never for a rebuild alone, so after a
-commit that finds the builder free it stays high for the build time. The check fails on a position
+commit that finds the builder free and its bank unread it stays high for the build time. The check fails on a position
 hit twice, a position outside the table, a parity error on any read of the build, or a load count
 other than the table length since ``PERM_CTRL``. A commit with the wrong count fails at once
 without a build.
 
 Each bank's port goes to the builder while it works on the bank, else to the load while it writes
-the bank, else to the stream whose turn it is. The builder and the streams never share a bank,
-because a lane or gather does not start on a bank under build and a rebuild does not start on a bank
-that a lane or gather reads. The load writes only a bank that no queued or active job names. It
-never writes the bank under build either, because a rebuilt bank is valid and the load of a valid
-bank has taken its full count, so further entries are dropped. Banks have ports of their own, and the builder and the load have
+the bank, else to the stream whose turn it is. The builder and the streams never share a bank, and
+``pfd_ilv_perm`` keeps them apart by itself, whatever jobs ``pfd_ctl`` has accepted. It holds a bank
+in the following cases:
+
+- from the cycle after a PERM_COMMIT of the bank until the end of its build, while the commit is
+  pending or building;
+- from the cycle after a damaged read of the bank is marked until the end of its rebuild;
+- while the builder works on the bank.
+
+A lane or gather does not start on a held bank (``bank_hold``), and its pass or gather waits as
+during a rebuild. A bank is in use from the cycle after a lane or gather starts on it until that
+lane or gather goes idle (``lane_busy``, ``gather_busy``). The builder starts a build, for a commit
+or for a rebuild, only on a bank that is not in use. A stream that starts in the cycle of the
+PERM_COMMIT write is therefore in use when the commit could start, and the build waits for it to
+end. A pending commit goes ahead of every rebuild that is due, so no rebuild starts while the commit
+waits for its bank.
+
+The load writes only a bank that no queued or active job names. It never writes the bank under
+build either, because a rebuilt bank is valid and the load of a valid bank has taken its full count,
+so further entries are dropped. Banks have ports of their own, and the builder and the load have
 separate write data, so a load runs during a rebuild of another bank and a build runs while jobs
 read other banks.
 
@@ -1235,8 +1250,10 @@ destination words with fresh parity, so the bank's contents are wrong but read b
 A rebuild does not raise ``ilv_perm_busy``, so ``pfd_ctl`` accepts table writes during it under its
 usual rules. It raises ``ilv_perm_rebuild`` instead, from its start until the cycle of its end,
 and ``ilv_build_bank`` names its bank, which STATUS shows. A PERM_COMMIT that arrives during a
-rebuild is kept pending, and its build starts in the cycle after the rebuild ends. Until then the
-commit is shown with the rebuild's bank. A ``PERM_CTRL`` to the bank under rebuild stops the
+rebuild is kept pending, and its build starts in the cycle after the rebuild ends unless a lane or
+gather is still in use on the committed bank, in which case it starts in the cycle after that lane
+or gather goes idle. Until the rebuild ends the commit is shown with the rebuild's bank, and from
+then on with its own bank. A ``PERM_CTRL`` to the bank under rebuild stops the
 rebuild and clears the bank's flags. ``pfd_ctl`` accepts that write only when no job names the
 bank.
 
