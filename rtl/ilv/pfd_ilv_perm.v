@@ -171,7 +171,10 @@ module pfd_ilv_perm (
   wire load_last_entry = load_write && ctl_perm_waddr[SLOT_W-1:0] == {SLOT_W{1'b1}};
   wire load_pending = load_last_entry || load_flush_q;
   wire builder_idle = !build_active && !build_done && !load_pending;
-  wire start_commit = builder_idle && commit_pending_q;
+
+  // A commit waits for every lane or gather already on its bank, because a stream started in the
+  // cycle of the PERM_COMMIT write was not yet held.
+  wire start_commit = builder_idle && commit_pending_q && !in_use[commit_bank_q];
   wire start_rebuild = builder_idle && !commit_pending_q && |candidates;
   wire cancel = ctl_perm_cfg_valid && build_active && !build_done_commit
       && build_bank == ctl_perm_bank;
@@ -444,11 +447,14 @@ module pfd_ilv_perm (
     end
   end
 
-  // a bank waits while its rebuild is due or running
+  // a bank waits while its rebuild is due or running, and while its commit keeps perm_busy high
   reg [PFD_BANKS-1:0] hold;
   always @* begin
     hold = valid_q & (fwd_bad_q ^ inv_bad_q);
-    if (build_active) begin
+    if (commit_pending_q) begin
+      hold[commit_bank_q] = 1'b1;
+    end
+    if (build_active || (build_done && build_done_commit)) begin
       hold[build_bank] = 1'b1;
     end
   end
