@@ -156,16 +156,17 @@ module pfd_ilv_banks_fv (
   wire [3:0] load_bank = u_perm.load_bank_q;
 
   // A lane or the gather starts a stream only when it is idle, on a bank that is not held and
-  // not under a load, and it shows the stream's bank as busy while the stream walks it. pfd_ctl
-  // takes one register write a cycle and refuses a load, a table write or a commit while a commit
-  // is pending or building, or when it concerns a bank in use.
+  // not under a load that has no commit yet, and it shows the stream's bank as busy while the
+  // stream walks it. pfd_ctl takes one register write a cycle and refuses a load, a table write or
+  // a commit while a commit is pending or building, and a load or a table write to a bank in use.
+  // A commit may meet a stream on its bank.
   always @* begin
     if (rst_n) begin
       for (int stream = 0; stream < Streams; stream++) begin
         if (start[stream]) begin
           assume (!walking[stream] && !holding[stream]);
           assume (!bank_hold[start_bank[stream]]);
-          assume (!(load_open && load_bank == start_bank[stream]));
+          assume (!(load_open && !perm_busy && load_bank == start_bank[stream]));
         end
         if (walking[stream]) begin
           assume (busy[stream] && busy_bank[stream] == walk_bank[stream]);
@@ -174,7 +175,32 @@ module pfd_ilv_banks_fv (
       assume (32'(ctl_perm_cfg_valid) + 32'(ctl_perm_wr_valid) + 32'(ctl_perm_commit) <= 1);
       assume (!(ctl_perm_cfg_valid || ctl_perm_wr_valid || ctl_perm_commit) || !perm_busy);
       assume (!ctl_perm_cfg_valid || !(walked[ctl_perm_bank] || started[ctl_perm_bank]));
-      assume (!(ctl_perm_wr_valid || ctl_perm_commit) || !(walked[load_bank] || started[load_bank]));
+      assume (!ctl_perm_wr_valid || !(walked[load_bank] || started[load_bank]));
+    end
+  end
+
+  // commit interlock: no stream starts on a bank whose commit is pending or building, and no build
+  // starts on a bank that a stream walks or starts on
+  wire       commit_building = (u_perm.build_active || u_perm.build_done) && u_perm.build_done_commit;
+  wire       build_start = u_perm.start_commit || u_perm.start_rebuild;
+  wire [3:0] build_start_bank = u_perm.start_commit ? u_perm.commit_bank_q : u_perm.rebuild_bank;
+  logic [PFD_BANKS-1:0] committing;
+
+  always @* begin
+    committing = '0;
+    if (u_perm.commit_pending_q) begin
+      committing[u_perm.commit_bank_q] = 1'b1;
+    end
+    if (commit_building) begin
+      committing[u_perm.build_bank] = 1'b1;
+    end
+  end
+
+  always @* begin
+    if (rst_n) begin
+      stream_start_not_committing : assert ((started & committing) == '0);
+      build_start_not_in_use :
+      assert (!build_start || !(walked[build_start_bank] || started[build_start_bank]));
     end
   end
 
@@ -203,7 +229,7 @@ module pfd_ilv_banks_fv (
   always @* begin
     if (rst_n) begin
       build_in_step : assert (!u_perm.build_active || !walked[u_perm.build_bank]);
-      load_not_in_use : assert (!(load_open && walked[load_bank]));
+      load_not_in_use : assert (!(load_open && !perm_busy && walked[load_bank]));
       load_flush_in_step : assert (!load_write || (load_open && u_perm.load_flush_bank_q == load_bank));
       commit_in_step : assert (!u_perm.commit_pending_q || (load_open && u_perm.commit_bank_q == load_bank));
       commit_build_in_step :

@@ -7,6 +7,11 @@ module pfd_ilv_banks_props (
     input logic        commit,
     input logic        perm_busy,
     input logic [ 3:0] load_bank,
+    input logic        commit_pending,
+    input logic [ 3:0] commit_bank,
+    input logic        build_start,
+    input logic [ 3:0] build_start_bank,
+    input logic        build_active,
     input logic        build_done,
     input logic        build_done_commit,
     input logic        build_done_ok,
@@ -58,6 +63,8 @@ module pfd_ilv_banks_props (
     end
   end
 
+  wire commit_building = (build_active || build_done) && build_done_commit;
+
   // neighbours of pfd_ilv_perm as the bank proof assumes them
   for (genvar stream = 0; stream < Streams; stream++) begin : g_stream
     stream_start_idle :
@@ -70,8 +77,15 @@ module pfd_ilv_banks_props (
 
     stream_start_not_loading :
     assert property (@(posedge clk) disable iff (!rst_n)
-        start[stream] |-> !(load_open && load_bank == start_bank[stream*4+:4]))
+        start[stream] |-> !(load_open && !perm_busy && load_bank == start_bank[stream*4+:4]))
     else $error("%m: stream %0d started on bank %0d under a load", stream, $sampled(load_bank));
+
+    stream_start_not_committing :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        start[stream] |-> !(commit_pending && commit_bank == start_bank[stream*4+:4]) &&
+        !(commit_building && build_bank == start_bank[stream*4+:4]))
+    else $error("%m: stream %0d started on bank %0d with its commit pending or building", stream,
+                $sampled(start_bank[stream*4+:4]));
 
     stream_walk_busy :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -93,9 +107,14 @@ module pfd_ilv_banks_props (
   else $error("%m: PERM_CTRL for bank %0d while a stream reads it", $sampled(cfg_bank));
 
   perm_load_not_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> !walked[load_bank] && !started[load_bank])
+  else $error("%m: table write for bank %0d while a stream reads it", $sampled(load_bank));
+
+  // commit interlock
+  build_start_not_in_use :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_valid || commit |-> !walked[load_bank] && !started[load_bank])
-  else $error("%m: table write or commit for bank %0d while a stream reads it", $sampled(load_bank));
+      build_start |-> !walked[build_start_bank] && !started[build_start_bank])
+  else $error("%m: build started on bank %0d while a stream reads it", $sampled(build_start_bank));
 
   // a bank is written only while no stream walks it, so no read is displaced from its port
   bank_build_not_walked :
@@ -122,6 +141,11 @@ bind pfd_ilv_perm pfd_ilv_banks_props u_banks_props (
     .commit           (ctl_perm_commit),
     .perm_busy        (perm_busy),
     .load_bank        (load_bank_q),
+    .commit_pending   (commit_pending_q),
+    .commit_bank      (commit_bank_q),
+    .build_start      (start_commit || start_rebuild),
+    .build_start_bank (start_commit ? commit_bank_q : rebuild_bank),
+    .build_active     (build_active),
     .build_done       (build_done),
     .build_done_commit(build_done_commit),
     .build_done_ok    (build_done_ok),
