@@ -4,9 +4,10 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it, working concrete cases
 through it. A second review of the plan added the cases R-1 to R-5, and a review of the permutation
 banks in one wide macro per bank added PB-1 to PB-4, a review of the abort and watchdog
-specification added AW-1 to AW-11, and a review of the flush after a processing watchdog expiry
-added FL-1 to FL-11. Each row gives the failing case, its severity,
-the fix now in the specification, and the test or run that covers it.
+specification added AW-1 to AW-11, a review of the flush after a processing watchdog expiry
+added FL-1 to FL-11, and a review of the commit interlock of the permutation banks added PI-1.
+Each row gives the failing case, its severity, the fix now in the specification, and the test or
+run that covers it.
 A test named as planned has not been written yet.
 
 ======= ======== ============================================== ============================================= =========================
@@ -157,4 +158,10 @@ FL-10   low      The retirement bound after the last packet     dec_bits_idle ri
                  dec_bits_idle.
 FL-11   low      The known-issues list named the flush tests as The tests pass and left the list.             make test
                  failing after the flush was built.
+PI-1    high     Bank 5 is valid and no job names it. A second  pfd_ilv_perm holds a bank while its commit is top-perm-commit-interlock,
+                 PERM_COMMIT of it waits behind a rebuild of    pending or building, and starts a build only  pfd_ilv_banks proof and
+                 bank 2, and a job that names bank 5 is pushed  on a bank that no lane or gather reads. The   its assertions in the
+                 and passes validation. Its lane starts on bank job's pass waits for the build, and a commit  pfd_ilv checker
+                 5, and when the rebuild ends the builder takes that meets a stream waits for it to end.
+                 the bank's port from the lane's reads.
 ======= ======== ============================================== ============================================= =========================

@@ -74,12 +74,11 @@ Weaknesses
   invalid-bank rule.
 - Descriptor validation reads the banks' valid flags of the cycle before the push, so a push in the
   first cycle after a commit ends is INVALID.
-- A PERM_COMMIT of a bank that no job names is accepted, and a job pushed while that commit waits
-  behind a rebuild could start a decoder or gather stream on the bank before the commit's build
-  starts. The builder does not look for streams when it starts a commit, and it takes the bank's
-  port from them. The banks proof assumes that no stream starts on a bank with a commit pending,
-  which the assertion ``stream_start_not_loading`` checks in simulation. Whether the time from a
-  push to the job's first decode always exceeds the wait has not been shown.
+- A job that names a bank whose commit is pending or building waits for the build, so a commit
+  that waits behind a rebuild delays it by up to about two build times. A commit in turn waits for
+  a lane or gather that still reads its bank. The banks proof shows that no stream starts on a bank
+  with a commit pending or building and that no build starts on a bank that a stream reads, with no
+  assumption on when the commit arrives.
 - The queue proof closes with strengthening assertions that bound the reference model's list of
   taken jobs slot by slot, in place of a count and an order of neighbouring entries. Its prove task
   needs about 100 s of processor time. It took 152 s on a busy machine, 348 s on a heavily loaded

@@ -1221,8 +1221,8 @@ the bank, else to the stream whose turn it is. The builder and the streams never
 ``pfd_ilv_perm`` keeps them apart by itself, whatever jobs ``pfd_ctl`` has accepted. It holds a bank
 in the following cases:
 
-- from the cycle after a PERM_COMMIT of the bank until the end of its build, while the commit is
-  pending or building;
+- from the cycle after a PERM_COMMIT of the bank to the last cycle of ``ilv_perm_busy``, which
+  covers the pending commit and its build up to the cycle of its end;
 - from the cycle after a damaged read of the bank is marked until the end of its rebuild;
 - while the builder works on the bank.
 
