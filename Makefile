@@ -33,7 +33,7 @@ lint_build = test -f $(1) || { echo "lint: $(1) is missing" >&2; exit 1; }; \
 	$(SLANG) $(SLANG_FLAGS) --top $(2) $(3) -f rtl/macros_sim.f -f $(1)
 
 # leaf modules alone, at their defaults and at sizes that tile macros
-COMMON_LINT := pfd_rst_sync pfd_skid pfd_fifo pfd_ram_sp pfd_ram_tp pfd_watchdog \
+COMMON_LINT := pfd_rst_sync pfd_rst_local pfd_rst_local:-GFANOUT=4 pfd_skid pfd_fifo pfd_ram_sp pfd_ram_tp pfd_watchdog \
 	pfd_ram_sp:-GDEPTH=4096:-GWIDTH=40 pfd_ram_sp:-GDEPTH=256:-GWIDTH=300 \
 	pfd_ram_tp:-GDEPTH=256:-GWIDTH=60
 

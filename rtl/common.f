@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/common/pfd_rst_sync.v
+rtl/common/pfd_rst_local.v
 rtl/common/pfd_parity.v
 rtl/common/pfd_ram_rowmux.v
 rtl/common/pfd_ram_sp.v

@@ -10,6 +10,7 @@ module tb_common;
   localparam int FifoDepth = 8;
   localparam int FifoWidth = 16;
   localparam int SkidWidth = 16;
+  localparam int LocalFanout = 3;
 
   // single-port instances: flops, macro rows, macro columns
   localparam int SpDepth[SpCount] = '{64, 600, 48};
@@ -40,6 +41,17 @@ module tb_common;
       .clk       (clk),
       .rst_n     (rst_n),
       .rst_sync_n(dut_rst_n)
+  );
+
+  // local reset release, beside the synchronizer so that both release on the same edge
+  wire [LocalFanout-1:0] local_rst_n;
+
+  pfd_rst_local #(
+      .FANOUT(LocalFanout)
+  ) u_rst_local (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rst_local_n(local_rst_n)
   );
 
   // single-port RAMs
@@ -211,27 +223,31 @@ module tb_common;
     skid_out_ready = 1'b0;
   endtask
 
-  // reset and its synchronizer: release after exactly two rising edges
+  // reset, its synchronizer and the local release: release after exactly two rising edges
   task automatic apply_reset(input int cycles);
     int edges;
     @(negedge clk);
     rst_n = 1'b0;
     #1;
     check(dut_rst_n === 1'b0, "synchronized reset not asserted at once");
+    check(local_rst_n === '0, $sformatf("local reset not asserted at once: %b", local_rst_n));
     repeat (cycles) begin
       @(negedge clk);
       check(dut_rst_n === 1'b0, "synchronized reset released under rst_n");
+      check(local_rst_n === '0, $sformatf("local reset released under rst_n: %b", local_rst_n));
       check(fifo_in_ready === 1'b0 && fifo_out_valid === 1'b0, "fifo handshakes in reset");
       check(skid_in_ready === 1'b0 && skid_out_valid === 1'b0, "skid handshakes in reset");
     end
     rst_n = 1'b1;
     edges = 0;
     while (dut_rst_n !== 1'b1 && edges < 5) begin
+      check(local_rst_n === '0, $sformatf("local reset released early: %b", local_rst_n));
       @(posedge clk);
       edges++;
       #1;
     end
     check(edges == 2, $sformatf("synchronized reset released after %0d edges", edges));
+    check(local_rst_n === '1, $sformatf("local reset %b after %0d edges", local_rst_n, edges));
   endtask
 
   // single-port RAM: random traffic against a model
