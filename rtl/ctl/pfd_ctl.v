@@ -147,6 +147,24 @@ module pfd_ctl (
   input wire sch_busy_rx;
   input wire sch_busy_proc;
 
+  // local reset release, one copy per submodule instance
+  localparam integer RST_AXI = 0;
+  localparam integer RST_REGS = 1;
+  localparam integer RST_DESC = 2;
+  localparam integer RST_QUEUE = 3;
+  localparam integer RST_EVENTS = 4;
+  localparam integer RST_FANOUT = 5;
+
+  wire [RST_FANOUT-1:0] rst_local_n;
+
+  pfd_rst_local #(
+      .FANOUT(RST_FANOUT)
+  ) u_rst_local (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rst_local_n(rst_local_n)
+  );
+
   // bus front end
   wire wr_exec;
   wire [ADDR_W-1:0] wr_addr;
@@ -204,7 +222,7 @@ module pfd_ctl (
 
   pfd_ctl_axi u_axi (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (rst_local_n[RST_AXI]),
       .s_axi_awvalid(s_axi_awvalid),
       .s_axi_awready(s_axi_awready),
       .s_axi_awaddr (s_axi_awaddr),
@@ -237,7 +255,7 @@ module pfd_ctl (
   // register file and write decode
   pfd_ctl_regs u_regs (
       .clk                 (clk),
-      .rst_n               (rst_n),
+      .rst_n               (rst_local_n[RST_REGS]),
       .wr_exec             (wr_exec),
       .wr_addr             (wr_addr),
       .wr_data             (wr_data),
@@ -306,7 +324,7 @@ module pfd_ctl (
   // descriptor assembly and validation
   pfd_ctl_desc u_desc (
       .clk                   (clk),
-      .rst_n                 (rst_n),
+      .rst_n                 (rst_local_n[RST_DESC]),
       .desc0                 (desc0),
       .desc_ants             (desc_ants),
       .desc_prefix           (desc_prefix),
@@ -325,7 +343,7 @@ module pfd_ctl (
   // job queue and status records
   pfd_ctl_queue u_queue (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (rst_local_n[RST_QUEUE]),
       .push_valid       (push_valid),
       .push_desc        (push_desc),
       .push_banks       (push_banks),
@@ -362,7 +380,7 @@ module pfd_ctl (
   // interrupt and counters
   pfd_ctl_events u_events (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (rst_local_n[RST_EVENTS]),
       .irq_wdata        (wr_data[IRQ_W-1:0]),
       .irq_status_clear (irq_status_clear),
       .irq_enable_write (irq_enable_write),
