@@ -147,6 +147,29 @@ module pfd_fft (
   output wire [1:0] fft_inv_sat;
   output wire fft_perr;
 
+  // local reset release, one copy per submodule instance
+  localparam integer RST_SKID = 0;
+  localparam integer RST_SKID_AGE = RST_SKID + PORTS;
+  localparam integer RST_BINDER = RST_SKID_AGE + PORTS;
+  localparam integer RST_FRAMER = RST_BINDER + 1;
+  localparam integer RST_SLOTS = RST_FRAMER + PORTS;
+  localparam integer RST_FEED = RST_SLOTS + 1;
+  localparam integer RST_FWD = RST_FEED + 1;
+  localparam integer RST_INV = RST_FWD + 1;
+  localparam integer RST_UNIT = RST_INV + 1;
+  localparam integer RST_FANOUT = RST_UNIT + 1;
+
+  wire [RST_FANOUT-1:0] rst_local_n;
+  wire rst_unit_n = rst_local_n[RST_UNIT];
+
+  pfd_rst_local #(
+      .FANOUT(RST_FANOUT)
+  ) u_rst_local (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rst_local_n(rst_local_n)
+  );
+
   // antenna ports behind skid buffers, so that tready comes from a register
   localparam integer BEAT_BITS = SAMPLE_W + PFD_TUSER_W + 1;
 
@@ -185,7 +208,7 @@ module pfd_fft (
           .WIDTH(BEAT_BITS)
       ) u_skid (
           .clk      (clk),
-          .rst_n    (rst_n),
+          .rst_n    (rst_local_n[RST_SKID+port]),
           .in_valid (port_tvalid[port]),
           .in_ready (port_tready[port]),
           .in_data  (port_beat[port*BEAT_BITS+:BEAT_BITS]),
@@ -198,7 +221,7 @@ module pfd_fft (
           .AGE_W(AGE_W)
       ) u_skid_age (
           .clk     (clk),
-          .rst_n   (rst_n),
+          .rst_n   (rst_local_n[RST_SKID_AGE+port]),
           .push    (port_tvalid[port] && port_tready[port]),
           .pop     (beat_valid[port] && beat_ready[port]),
           .head_age(beat_age[port*AGE_W+:AGE_W])
@@ -222,7 +245,7 @@ module pfd_fft (
 
   pfd_fft_binder u_binder (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (rst_local_n[RST_BINDER]),
       .bind_valid   (sch_bind_valid),
       .bind_slot    (sch_bind_slot),
       .bind_block   (sch_bind_block),
@@ -264,7 +287,7 @@ module pfd_fft (
     for (port = 0; port < PORTS; port = port + 1) begin : g_framer
       pfd_fft_framer u_framer (
           .clk          (clk),
-          .rst_n        (rst_n),
+          .rst_n        (rst_local_n[RST_FRAMER+port]),
           .enable       (ctl_enable),
           .s_tvalid     (beat_valid[port]),
           .s_tready     (beat_ready[port]),
@@ -305,7 +328,7 @@ module pfd_fft (
 
   pfd_fft_slots u_slots (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (rst_local_n[RST_SLOTS]),
       .write_valid (write_valid),
       .write_slot  (write_slot),
       .write_half  (write_half),
@@ -324,8 +347,8 @@ module pfd_fft (
   reg fwd_flush_q;
   reg inv_flush_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       fwd_flush_q <= 1'b0;
       inv_flush_q <= 1'b0;
     end else begin
@@ -343,7 +366,7 @@ module pfd_fft (
 
   pfd_fft_feed u_feed (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (rst_local_n[RST_FEED]),
       .flush        (fwd_flush_q),
       .start        (sch_fwd_start),
       .start_source (sch_fwd_src),
@@ -367,7 +390,7 @@ module pfd_fft (
 
   pfd_fft_fwd u_fwd (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (rst_local_n[RST_FWD]),
       .flush    (fwd_flush_q),
       .in_valid (engine_valid),
       .in_shift (engine_shift),
@@ -385,7 +408,7 @@ module pfd_fft (
 
   pfd_fft_inv u_inv (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (rst_local_n[RST_INV]),
       .flush    (inv_flush_q),
       .in_valid (sch_inv_valid),
       .in_data  (sch_inv_data),
@@ -401,8 +424,8 @@ module pfd_fft (
   // parity errors
   reg perr_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       perr_q <= 1'b0;
     end else begin
       perr_q <= slots_perr || fwd_perr || inv_perr;

@@ -7,6 +7,8 @@ module tb_fft;
   localparam int MaxCases = 16;
   localparam int Ports = 4;
   localparam int CycleLimit = 400000;
+  // the unit's logic leaves reset on the second rising edge after rst_n rises
+  localparam int LocalReleaseEdges = 2;
   localparam int InvShiftSample = 36;
   localparam longint SlotLatency = 549;
   localparam longint GatherLatency = 37;
@@ -946,6 +948,7 @@ module tb_fft;
     clear_work();
     repeat (cycles) tick();
     rst_n <= 1'b1;
+    repeat (LocalReleaseEdges) tick();
     abort = 1'b0;
   endtask
 
