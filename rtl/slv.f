@@ -1,4 +1,5 @@
 +incdir+rtl/include
+-f rtl/common.f
 rtl/slv/pfd_slv_recip_table.v
 rtl/slv/pfd_slv_recip.v
 rtl/slv/pfd_slv_sat.v

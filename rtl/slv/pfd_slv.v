@@ -60,6 +60,22 @@ module pfd_slv (
   output reg slv_q0_valid;
   output reg [PFD_Q0_BUS_W-1:0] slv_q0;
 
+  // local reset release, one copy per submodule instance
+  localparam integer RST_LANE = 0;
+  localparam integer RST_UNIT = RST_LANE + LANES;
+  localparam integer RST_FANOUT = RST_UNIT + 1;
+
+  wire [RST_FANOUT-1:0] rst_local_n;
+  wire rst_unit_n = rst_local_n[RST_UNIT];
+
+  pfd_rst_local #(
+      .FANOUT(RST_FANOUT)
+  ) u_rst_local (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rst_local_n(rst_local_n)
+  );
+
   // inactive users and antennas contribute nothing
   wire [  PFD_H_BUS_W-1:0] h_masked;
   wire [PFD_VAR_BUS_W-1:0] var_masked;
@@ -85,8 +101,8 @@ module pfd_slv (
   reg flush_q;
   reg [LANES-1:0] lane_flush_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       flush_q <= 1'b0;
       lane_flush_q <= {LANES{1'b0}};
     end else begin
@@ -98,8 +114,8 @@ module pfd_slv (
   // beats alternate between the lanes across passes
   reg lane_next;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) lane_next <= 1'b0;
+  always @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) lane_next <= 1'b0;
     else if (flush_q) lane_next <= 1'b0;
     else if (sch_pass_valid) lane_next <= ~lane_next;
   end
@@ -121,7 +137,7 @@ module pfd_slv (
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       pfd_slv_lane u_lane (
           .clk       (clk),
-          .rst_n     (rst_n),
+          .rst_n     (rst_local_n[RST_LANE+lane]),
           .flush     (lane_flush_q[lane]),
           .in_valid  (sch_pass_valid && (lane_next == lane)),
           .in_pos    (sch_pass_pos),
@@ -148,8 +164,8 @@ module pfd_slv (
   endgenerate
 
   // outputs, from one lane at a time
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       slv_out_valid <= 1'b0;
       slv_q0_valid  <= 1'b0;
     end else if (flush_q) begin
@@ -197,8 +213,8 @@ module pfd_slv (
         /* verilator lint_on UNUSEDSIGNAL */
         wire q0_high = |rounded[Q0_SUM_W-1:Q0_SHIFT+GAIN_W];
 
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
+        always @(posedge clk or negedge rst_unit_n) begin
+          if (!rst_unit_n) begin
             acc <= {ACC_W{1'b0}};
             slv_q0[GAIN_W*(2*pair+half)+:GAIN_W] <= {GAIN_W{1'b0}};
           end else if (flush_q) begin

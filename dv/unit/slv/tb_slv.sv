@@ -10,6 +10,8 @@ module tb_slv;
   localparam int ErrorsShown = 20;
   localparam int ResetBeat = 517;
   localparam int ResetCycles = 3;
+  // the unit's logic leaves reset on the second rising edge after rst_n rises
+  localparam int LocalReleaseEdges = 2;
   localparam int FlushBeat = 301;
 
   logic clk = 1'b0;
@@ -385,7 +387,7 @@ module tb_slv;
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    repeat (2) @(negedge clk);
+    repeat (LocalReleaseEdges) @(negedge clk);
 
     // every case as one pass; some passes follow the previous one at once
     foreach (case_names[index]) begin
@@ -413,7 +415,7 @@ module tb_slv;
     drive_pass({case_names[3], " after flush"}, 0, Positions);
     drain();
 
-    // reset in mid-pass, then a pass from the first cycle after it
+    // reset in mid-pass, then a pass from the first cycle after the unit leaves reset
     load_case(case_folders[0]);
     drive_pass({case_names[0], " before reset"}, 0, ResetBeat);
     repeat (ResetBeat % 7) @(negedge clk);
@@ -422,6 +424,7 @@ module tb_slv;
     expected_gains.delete();
     repeat (ResetCycles) @(negedge clk);
     rst_n = 1'b1;
+    repeat (LocalReleaseEdges) @(negedge clk);
     load_case(case_folders[1]);
     drive_pass({case_names[1], " after reset"}, 0, Positions);
     drain();
