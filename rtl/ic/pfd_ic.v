@@ -97,11 +97,30 @@ module pfd_ic (
   output wire [PFD_PAIR_W-1:0] ic_tz_data;
   output wire ic_tz_last;
 
+  // local reset release, one copy per submodule instance
+  localparam integer RST_RESID = 0;
+  localparam integer RST_DELAY = 1;
+  localparam integer RST_COMB = 2;
+  localparam integer RST_BIAS = 3;
+  localparam integer RST_UNIT = 4;
+  localparam integer RST_FANOUT = 5;
+
+  wire [RST_FANOUT-1:0] rst_local_n;
+  wire rst_unit_n = rst_local_n[RST_UNIT];
+
+  pfd_rst_local #(
+      .FANOUT(RST_FANOUT)
+  ) u_rst_local (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rst_local_n(rst_local_n)
+  );
+
   // flush copy
   reg flush_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       flush_q <= 1'b0;
     end else begin
       flush_q <= sch_flush;
@@ -118,7 +137,7 @@ module pfd_ic (
 
   pfd_ic_resid u_resid (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (rst_local_n[RST_RESID]),
       .flush         (flush_q),
       .sch_pass_valid(sch_pass_valid),
       .sch_pass_first(sch_pass_first),
@@ -145,8 +164,8 @@ module pfd_ic (
   reg [DELAY_ADDR_W-1:0] read_ptr_q;
   wire [WORD_W-1:0] delay_rdata;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       write_ptr_q <= {DELAY_ADDR_W{1'b0}};
       read_ptr_q  <= {DELAY_ADDR_W{1'b0}};
     end else if (flush_q) begin
@@ -167,7 +186,7 @@ module pfd_ic (
       .WIDTH(WORD_W)
   ) u_delay (
       .clk    (clk),
-      .rst_n  (rst_n),
+      .rst_n  (rst_local_n[RST_DELAY]),
       .wr_en  (resid_valid),
       .wr_addr(write_ptr_q),
       .wr_data({resid_first, resid_last, resid_users, resid_shift, resid_e}),
@@ -180,7 +199,7 @@ module pfd_ic (
   // combiner, peaks and output shifts
   pfd_ic_comb u_comb (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (rst_local_n[RST_COMB]),
       .flush        (flush_q),
       .slv_out_valid(slv_out_valid),
       .slv_out_pos  (slv_out_pos),
@@ -203,7 +222,7 @@ module pfd_ic (
   // bias on the time side
   pfd_ic_bias u_bias (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (rst_local_n[RST_BIAS]),
       .flush       (flush_q),
       .sch_tz_valid(sch_tz_valid),
       .sch_tz_addr (sch_tz_addr),
