@@ -79,11 +79,29 @@ module pfd_map (
   output wire [LANES*PFD_VAR_W-1:0] map_var;
   output wire [LANES*PFD_SV_W-1:0] map_sv_peak;
 
+  // local reset release, one copy per submodule instance
+  localparam integer RST_CTX = 0;
+  localparam integer RST_LLR = 1;
+  localparam integer RST_SOFT = 2;
+  localparam integer RST_UNIT = RST_SOFT + LANES;
+  localparam integer RST_FANOUT = RST_UNIT + 1;
+
+  wire [RST_FANOUT-1:0] rst_local_n;
+  wire rst_unit_n = rst_local_n[RST_UNIT];
+
+  pfd_rst_local #(
+      .FANOUT(RST_FANOUT)
+  ) u_rst_local (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rst_local_n(rst_local_n)
+  );
+
   // flush copy
   reg flush_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       flush_q <= 1'b0;
     end else begin
       flush_q <= sch_flush;
@@ -99,7 +117,7 @@ module pfd_map (
 
   pfd_map_ctx u_ctx (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (rst_local_n[RST_CTX]),
       .flush         (flush_q),
       .sch_ctx_valid (sch_ctx_valid),
       .sch_ctx_user  (sch_ctx_user),
@@ -117,7 +135,7 @@ module pfd_map (
   // LLRs or metric values, two symbols per beat
   pfd_map_llr u_llr (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (rst_local_n[RST_LLR]),
       .flush        (flush_q),
       .ctx_scale    (ctx_scale),
       .ctx_code     (ctx_code),
@@ -141,7 +159,7 @@ module pfd_map (
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       pfd_map_soft u_soft (
           .clk           (clk),
-          .rst_n         (rst_n),
+          .rst_n         (rst_local_n[RST_SOFT+lane]),
           .flush         (flush_q),
           .ctx_mode      (ctx_mode),
           .ctx_soft_scale(ctx_soft_scale),

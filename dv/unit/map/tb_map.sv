@@ -18,6 +18,8 @@ module tb_map;
   localparam int ResetRound = 1;
   localparam int ResetCycle = 700;
   localparam int ResetCycles = 3;
+  // the unit's logic leaves reset on the second rising edge after rst_n rises
+  localparam int LocalReleaseEdges = 2;
   localparam int FlushRound = 3;
 
   logic clk = 1'b0;
@@ -459,7 +461,7 @@ module tb_map;
     end
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    repeat (2) @(negedge clk);
+    repeat (LocalReleaseEdges) @(negedge clk);
 
     // every round once
     for (int round = 0; round < Rounds; round++) begin
@@ -495,10 +497,11 @@ module tb_map;
     repeat (ResetCycles) @(negedge clk);
     stop_traffic = 1'b0;
 
-    // in the first cycle after reset: a detector beat of a reset context, a QPSK decoder block
-    // (which needs no context) and the first load of the extreme round
+    // in the first cycle after the unit leaves reset: a detector beat of a reset context, a QPSK
+    // decoder block (which needs no context) and the first load of the extreme round
     first_qpsk = 2 * Users;
     rst_n = 1'b1;
+    repeat (LocalReleaseEdges) @(negedge clk);
     fork
       detector_beat(-1, 0, 0);
       drive_block(0, first_qpsk, int'(context_user(first_qpsk)), 0);
