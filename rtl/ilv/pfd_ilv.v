@@ -103,10 +103,29 @@ module pfd_ilv (
   output wire ilv_gather_last;
   output wire ilv_perr;
 
+  // local reset release, one copy per submodule instance
+  localparam integer RST_PERM = 0;
+  localparam integer RST_LANE = 1;
+  localparam integer RST_SOFT = RST_LANE + LANES;
+  localparam integer RST_GATHER = RST_SOFT + LANES;
+  localparam integer RST_UNIT = RST_GATHER + 1;
+  localparam integer RST_FANOUT = RST_UNIT + 1;
+
+  wire [RST_FANOUT-1:0] rst_local_n;
+  wire rst_unit_n = rst_local_n[RST_UNIT];
+
+  pfd_rst_local #(
+      .FANOUT(RST_FANOUT)
+  ) u_rst_local (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rst_local_n(rst_local_n)
+  );
+
   // flush at the boundary; the lanes, the gather and the table streams keep copies of their own
   reg flush_q;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       flush_q <= 1'b0;
     end else begin
       flush_q <= sch_flush;
@@ -139,8 +158,8 @@ module pfd_ilv (
   wire                        assign_take = sch_assign_valid && ilv_assign_ready;
 
   integer                     l;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       user_lane_q <= {PFD_NU{1'b0}};
       user_bank_q <= {(PFD_NU * BANK_W) {1'b0}};
       user_mode_q <= {PFD_NU{1'b0}};
@@ -169,8 +188,8 @@ module pfd_ilv (
 
   // no assignment in reset or in the first cycle after it
   reg open_q;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       open_q <= 1'b0;
     end else begin
       open_q <= 1'b1;
@@ -192,7 +211,7 @@ module pfd_ilv (
 
   pfd_ilv_perm u_perm (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (rst_local_n[RST_PERM]),
       .flush             (sch_flush),
       .ctl_perm_cfg_valid(ctl_perm_cfg_valid),
       .ctl_perm_bank     (ctl_perm_bank),
@@ -244,7 +263,7 @@ module pfd_ilv (
     for (g = 0; g < LANES; g = g + 1) begin : g_lane
       pfd_ilv_lane u_lane (
           .clk         (clk),
-          .rst_n       (rst_n),
+          .rst_n       (rst_local_n[RST_LANE+g]),
           .flush       (sch_flush),
           .assign_valid(assign_take && sch_assign_lane == g),
           .assign_user (sch_assign_user),
@@ -280,7 +299,7 @@ module pfd_ilv (
 
       pfd_ilv_soft u_soft (
           .clk     (clk),
-          .rst_n   (rst_n),
+          .rst_n   (rst_local_n[RST_SOFT+g]),
           .flush   (flush_q),
           .sv_valid(map_sv_valid[g]),
           .sv_step (map_sv_step[g*STEP_W+:STEP_W]),
@@ -295,8 +314,8 @@ module pfd_ilv (
   endgenerate
 
   // gather
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       soft_read_lane_q <= 1'b0;
     end else if (flush_q) begin
       soft_read_lane_q <= 1'b0;
@@ -310,7 +329,7 @@ module pfd_ilv (
 
   pfd_ilv_gather u_gather (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (rst_local_n[RST_GATHER]),
       .flush         (sch_flush),
       .start         (sch_gather_start && !flush_q),
       .start_lane    (user_lane_q[sch_gather_user]),
@@ -345,8 +364,8 @@ module pfd_ilv (
 
   // parity errors of every buffer, one pulse per cycle
   reg perr_q;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       perr_q <= 1'b0;
     end else begin
       perr_q <= perm_perr || |lane_perr || |soft_perr;
