@@ -95,10 +95,30 @@ module pfd_dec (
   output wire [PFD_BITS_W-1:0] m_axis_bits_tdata;
   output wire m_axis_bits_tlast;
 
+  // local reset release, one copy per submodule instance
+  localparam integer RST_TABLE = 0;
+  localparam integer RST_SKID = RST_TABLE + TABLES;
+  localparam integer RST_LANE = RST_SKID + LANES;
+  localparam integer RST_HD = RST_LANE + LANES;
+  localparam integer RST_BITS = RST_HD + LANES;
+  localparam integer RST_UNIT = RST_BITS + 1;
+  localparam integer RST_FANOUT = RST_UNIT + 1;
+
+  wire [RST_FANOUT-1:0] rst_local_n;
+  wire rst_unit_n = rst_local_n[RST_UNIT];
+
+  pfd_rst_local #(
+      .FANOUT(RST_FANOUT)
+  ) u_rst_local (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rst_local_n(rst_local_n)
+  );
+
   // flush at the boundary; the lanes and their buffers keep copies of their own
   reg flush_q;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       flush_q <= 1'b0;
     end else begin
       flush_q <= sch_flush;
@@ -124,7 +144,7 @@ module pfd_dec (
           .RESET_CODE(index)
       ) u_trellis (
           .clk           (clk),
-          .rst_n         (rst_n),
+          .rst_n         (rst_local_n[RST_TABLE+index]),
           .wr_valid      (ctl_trellis_wr_valid && ctl_trellis_table == index),
           .wr_state      (ctl_trellis_state),
           .wr_branch     (ctl_trellis_branch),
@@ -194,7 +214,7 @@ module pfd_dec (
           .WIDTH(SKID_W)
       ) u_skid (
           .clk(clk),
-          .rst_n(rst_n),
+          .rst_n(rst_local_n[RST_SKID+index]),
           .in_valid(ilv_dec_valid[index] && !flush_q),
           .in_ready(skid_ready),
           .in_data({
@@ -224,7 +244,7 @@ module pfd_dec (
           .TAG_W(TAG_W)
       ) u_lane (
           .clk           (clk),
-          .rst_n         (rst_n),
+          .rst_n         (rst_local_n[RST_LANE+index]),
           .flush         (sch_flush),
           .in_valid      (step_valid),
           .in_ready      (step_ready),
@@ -265,7 +285,7 @@ module pfd_dec (
       // hard decisions and check
       pfd_dec_hd u_hd (
           .clk          (clk),
-          .rst_n        (rst_n),
+          .rst_n        (rst_local_n[RST_HD+index]),
           .flush        (sch_flush),
           .alloc_ready  (alloc_ready),
           .alloc_buffer (alloc_buffer),
@@ -305,7 +325,7 @@ module pfd_dec (
   // bit packets
   pfd_dec_bits u_bits (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (rst_local_n[RST_BITS]),
       .send_valid        (send_valid),
       .send_buffer       (send_buffer),
       .send_user         (send_user),
@@ -331,8 +351,8 @@ module pfd_dec (
   // parity errors
   reg perr_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       perr_q <= 1'b0;
     end else begin
       perr_q <= (|lane_perr) || (|hd_perr);
