@@ -268,6 +268,25 @@ module pfd_sch (
   output wire sch_flush;
   input wire dec_perr;
 
+  // local reset release, one copy per submodule instance
+  localparam integer RST_ESTFRM = 0;
+  localparam integer RST_JOBS = 1;
+  localparam integer RST_SEQ = 2;
+  localparam integer RST_BUF = 3;
+  localparam integer RST_UNIT = 4;
+  localparam integer RST_FANOUT = 5;
+
+  wire [RST_FANOUT-1:0] rst_local_n;
+  wire rst_unit_n = rst_local_n[RST_UNIT];
+
+  pfd_rst_local #(
+      .FANOUT(RST_FANOUT)
+  ) u_rst_local (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rst_local_n(rst_local_n)
+  );
+
   // estimates framer and slots
   wire est_job_valid;
   wire [PFD_BLOCK_W-1:0] est_job_block;
@@ -290,7 +309,7 @@ module pfd_sch (
 
   pfd_sch_estfrm u_estfrm (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (rst_local_n[RST_ESTFRM]),
       .ctl_enable       (ctl_enable),
       .s_axis_est_tvalid(s_axis_est_tvalid),
       .s_axis_est_tready(s_axis_est_tready),
@@ -337,7 +356,7 @@ module pfd_sch (
 
   pfd_sch_jobs u_jobs (
       .clk                  (clk),
-      .rst_n                (rst_n),
+      .rst_n                (rst_local_n[RST_JOBS]),
       .ctl_job_valid        (ctl_job_valid),
       .ctl_job_desc         (ctl_job_desc),
       .ctl_abort_valid      (ctl_abort_valid),
@@ -437,7 +456,7 @@ module pfd_sch (
 
   pfd_sch_seq u_seq (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (rst_local_n[RST_SEQ]),
       .head_valid       (head_valid),
       .head_ready       (head_ready),
       .head_code        (head_code),
@@ -532,7 +551,7 @@ module pfd_sch (
   // block buffers
   pfd_sch_buf u_buf (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (rst_local_n[RST_BUF]),
       .clear           (proc_clear),
       .fwd_push        (sch_fwd_start),
       .fwd_push_stream (fwd_push_stream),
@@ -595,8 +614,8 @@ module pfd_sch (
   );
 
   // parity errors of every buffer
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       sch_parity_err <= 1'b0;
     end else begin
       sch_parity_err <= parity_event;
