@@ -6,8 +6,8 @@ through it. A second review of the plan added the cases R-1 to R-5, and a review
 banks in one wide macro per bank added PB-1 to PB-4, a review of the abort and watchdog
 specification added AW-1 to AW-11, a review of the flush after a processing watchdog expiry
 added FL-1 to FL-11, and a review of the commit interlock of the permutation banks added PI-1.
-Each row gives the failing case, its severity, the fix now in the specification, and the test or
-run that covers it.
+RS-1 comes from a layout of ``pfd_sch`` rather than from a review. Each row gives the failing case,
+its severity, the fix now in the specification, and the test or run that covers it.
 A test named as planned has not been written yet.
 
 ======= ======== ============================================== ============================================= =========================
@@ -164,4 +164,11 @@ PI-1    high     Bank 5 is valid and no job names it. A second  pfd_ilv_perm hol
                  and passes validation. Its lane starts on bank job's pass waits for the build, and a commit  pfd_ilv checker
                  5, and when the rebuild ends the builder takes that meets a stream waits for it to end.
                  the bank's port from the lane's reads.
+RS-1    high     One run of the layout of pfd_sch misses hold   Each unit registers the synchronized reset in common-sim,
+                 on the removal checks of the flops reset by    two local stages (pfd_rst_local), with one    top-reset-ports-sim,
+                 rst_n, by 629 ps at WC and 359 ps at BC. One   stage-2 flop for each submodule instance. The top-reset-mid-traffic-sim
+                 synchronizer flop in pfd_top drives the        ready outputs now rise after the fifth rising and the top checker in
+                 asynchronous reset of about 208,000 flops in   edge after the release.                       every top-level test;
+                 the eight units through one net.                                                             pfd_sch has not been laid
+                                                                                                              out again
 ======= ======== ============================================== ============================================= =========================
