@@ -5,6 +5,7 @@
 dv/checkers/pfd_ctl_checker.sv
 dv/checkers/pfd_sch_checker.sv
 dv/checkers/pfd_ilv_checker.sv
+dv/checkers/pfd_ram_flip_pkg.sv
 dv/checkers/pfd_ram_flip.sv
 dv/checkers/pfd_formal_props.sv
 dv/checkers/pfd_sch_proof_props.sv
