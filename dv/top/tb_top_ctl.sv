@@ -1099,10 +1099,14 @@
     ctl_play_job();
     ctl_expect_parity(4);
     ctl_expect_parity(5);
+`ifdef TB_TOP_NO_TAPS
+    $fatal(1, "this test writes a macro inside pfd_top, so it needs the unit hierarchy");
+`else
     u_dut.u_ilv.u_perm.g_bank[7].u_bank.u_ram.g_macros.g_row[0].g_col[0].g_macro.u_macro.mem[5][0] =
         ~u_dut.u_ilv.u_perm.g_bank[7].u_bank.u_ram.g_macros.g_row[0].g_col[0].g_macro.u_macro.mem[5][0];
     u_dut.u_ilv.u_perm.g_bank[7].u_bank.u_ram.g_macros.g_row[0].g_col[0].g_macro.u_macro.mem[133][0] =
         ~u_dut.u_ilv.u_perm.g_bank[7].u_bank.u_ram.g_macros.g_row[0].g_col[0].g_macro.u_macro.mem[133][0];
+`endif
     $display("%0d: bank %0d: bit 0 of words 5 and 133 flipped", cycle, CtlBrokenBank);
     ctl_rebuild_send(4);
     ctl_rebuild_send(5);

@@ -15,6 +15,7 @@
   int watch_limit = 0;
   int watch_expiry = -1;
 
+`ifndef TB_TOP_NO_TAPS
   // A pass position counts when it is issued, 2 cycles before it reaches sch_pass_valid.
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -35,6 +36,7 @@
       end
     end
   end
+`endif
 
   // the job must be processed when the watch starts
   task automatic watch_start(input int limit);
@@ -52,6 +54,7 @@
   int flush_fall_cycle = -1;
   int flush_run = 0;
 
+`ifndef TB_TOP_NO_TAPS
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_dut.sch_flush === 1'b1) begin
@@ -76,6 +79,7 @@
       flush_run = 0;
     end
   end
+`endif
 
   // jobs aborted while they decode in the main flow: no packet header valid later than 8 cycles
   // after the ABORT write was answered
@@ -104,6 +108,7 @@
   int flush_point_last = -1;
   int flush_start_offered[Ports];
 
+`ifndef TB_TOP_NO_TAPS
   always @(posedge clk) begin
     if (rst_n && !flush_forced) begin
       case (flush_point)
@@ -135,6 +140,7 @@
       endcase
     end
   end
+`endif
 
   // Holds the net low from the cycle after the last beat of the first transform or gather, or after
   // the 100th step handshake of lane 0, so that no transform stops halfway and no handshake is cut.
@@ -148,6 +154,9 @@
     end
     check(waited < CtlWaitLimit, $sformatf("%0d events at the %s point, %0d needed before the force",
                                            flush_point_beats, flush_point, needed));
+`ifdef TB_TOP_NO_TAPS
+    $fatal(1, "the flush tests hold nets inside pfd_top, so they need the unit hierarchy");
+`else
     case (flush_point)
       "forward": begin
         force u_dut.fft_fwd_valid = 1'b0;
@@ -164,12 +173,14 @@
       "decoder": force u_dut.ilv_dec_valid[0] = 1'b0;
       default: $fatal(1, "no stuck point %s", flush_point);
     endcase
+`endif
     flush_forced = 1'b1;
     $display("%0d: the job is stuck at the %s point after %0d %s", cycle, flush_point,
              flush_point_beats, flush_point == "decoder" ? "steps" : "transforms or gathers");
   endtask
 
   task automatic flush_unstick();
+`ifndef TB_TOP_NO_TAPS
     case (flush_point)
       "forward": begin
         release u_dut.fft_fwd_valid;
@@ -186,6 +197,7 @@
       "decoder": release u_dut.ilv_dec_valid[0];
       default: ;
     endcase
+`endif
     $display("%0d: the %s point is released", cycle, flush_point);
   endtask
 
