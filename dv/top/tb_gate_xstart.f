@@ -1,0 +1,3 @@
+-f rtl/macros_sim.f
+build/synth/pfd_top.v
+dv/top/tb_gate_xstart.sv
