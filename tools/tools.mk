@@ -25,6 +25,15 @@ sim_run = set -o pipefail; mkdir -p $(1) && \
 	$(SIM_TEAM) -f $(2) --top $(3) --seed $(4) +seed=$(4) $(5) 2>&1 | tee $(1)/sim.log && \
 	$(call sim_check,$(1))
 
+# gate-level simulation: four states from unknown values, the kit's cell models without their timing
+GATE_THREADS ?= 2
+SIM_GATE := $(POPPY) sim --timescale 1ns/1ps -nospecify --threads $(GATE_THREADS)
+
+# $(call gate_run,BUILD_DIR,FILELIST,TOP,SEED[,EXTRA_ARGS]); GATE_CELL_MODELS comes from syn/libs.mk
+gate_run = set -o pipefail; mkdir -p $(1) && \
+	$(SIM_GATE) -f $(2) $(GATE_CELL_MODELS) --top $(3) --seed $(4) +seed=$(4) $(5) 2>&1 | tee $(1)/sim.log && \
+	$(call sim_check,$(1))
+
 # $(call verilator_run,BUILD_DIR,FILELIST,TOP,SEED[,EXTRA_BUILD_ARGS[,EXTRA_RUN_ARGS]])
 # the build log is shown whole on a failure, and its warnings otherwise
 verilator_run = set -o pipefail; mkdir -p $(1) $(if $(COVERAGE),$(COVERAGE_DIR)) && \
