@@ -19,7 +19,7 @@ include formal/formal.mk
 .PHONY: help lint test elab synth formal coverage mutants clean
 
 help:
-	@echo "targets: lint test elab synth formal coverage mutants clean, test-NAME for one test"
+	@echo "targets: lint test elab synth formal coverage mutants gate-sim gate-xstart clean, test-NAME for one test"
 	@echo "tests: $(TESTS)"
 
 # lint
@@ -98,6 +98,25 @@ synth:
 
 mutants:
 	@dv/mutants/run.sh --enabled
+
+# gate-level tests of the synthesized netlist, which the gate file lists name; synthesis runs
+# again when a source or constraint is newer than the netlist
+GATE_DIR := build/synth
+GATE_NETLIST := $(GATE_DIR)/pfd_top.v
+GATE_SOURCES := $(shell find rtl syn -type f 2>/dev/null)
+GATE_CASE := top_smoke
+
+.PHONY: gate-sim gate-xstart
+
+$(GATE_NETLIST): $(GATE_SOURCES)
+	@$(MAKE) --no-print-directory synth SYNTH_TOP=pfd_top SYNTH_DIR=$(GATE_DIR)
+
+gate-sim: $(GATE_NETLIST)
+	@$(call top_vectors,$(GATE_CASE))
+	@$(call gate_run,build/sim/gate-sim,dv/top/tb_gate.f,tb_top,$(TOP_SEED),+vectors=$(TOP_VECTORS)/$(GATE_CASE))
+
+gate-xstart: $(GATE_NETLIST)
+	@$(call gate_run,build/sim/gate-xstart,dv/top/tb_gate_xstart.f,tb_gate_xstart,1)
 
 clean:
 	rm -rf build

@@ -15,3 +15,6 @@ SYN_MACRO_LIBS := $(foreach m,$(MACRO_NAMES),$(ASAP7_LIB)/$(m).lib)
 
 SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYN_TIE_CELLS := TIELOx1_ASAP7_75t_R L TIEHIx1_ASAP7_75t_R H
+
+# the kit's cell models for gate-level simulation, in the threshold voltage that synthesis reads
+GATE_CELL_MODELS := $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
