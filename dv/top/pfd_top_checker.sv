@@ -91,14 +91,16 @@ module pfd_top_checker (
     clocked <= 1'b1;
   end
 
-  // rising edges since the release of reset, saturating at 3
-  logic [1:0] edges_after_release;
+  // rising edges since the release of reset, saturating at the first edge that may transfer
+  localparam logic [2:0] QuietEdges = 3'd5;
+
+  logic [2:0] edges_after_release;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      edges_after_release <= 2'd0;
-    end else if (edges_after_release != 2'd3) begin
-      edges_after_release <= edges_after_release + 2'd1;
+      edges_after_release <= 3'd0;
+    end else if (edges_after_release != QuietEdges) begin
+      edges_after_release <= edges_after_release + 3'd1;
     end
   end
 
@@ -129,9 +131,10 @@ module pfd_top_checker (
         )
     );
 
-  // the release is synchronized, so the first transfer completes on the fourth rising edge
-  no_transfer_before_fourth_edge :
-  assert property (@(posedge clk) clocked && rst_n && edges_after_release < 2'd3 |-> !any_ready)
+  // two synchronizer flops and two local stages in every unit, so the first transfer completes on
+  // the sixth rising edge
+  no_transfer_before_sixth_edge :
+  assert property (@(posedge clk) clocked && rst_n && edges_after_release < QuietEdges |-> !any_ready)
   else
     $error(
         "pfd_top: a ready output is high on rising edge %0d after reset",

@@ -12,6 +12,8 @@ module tb_top;
   localparam int StrayPrefix = 64;
   localparam int EstBeats = 1 + PFD_N * PFD_PAIRS;
   localparam int SettleCycles = 200;
+  // synchronizer and local release in every unit, then the registered readies
+  localparam int FirstTransferEdge = 6;
 
   localparam logic [11:0] AddrId = 12'h000;
   localparam logic [11:0] AddrCtrl = 12'h004;
@@ -851,9 +853,10 @@ module tb_top;
     end
     s_axi_rready = 1'b0;
     axil_busy = 1'b0;
-    check(accepted == 4, $sformatf(
-          "read offered at the release of reset was accepted on rising edge %0d, expected the fourth",
-          accepted
+    check(accepted == FirstTransferEdge, $sformatf(
+          "read offered at the release of reset was accepted on rising edge %0d, expected %0d",
+          accepted,
+          FirstTransferEdge
           ));
     check(data_done && data === IdValue && response === RespOkay, $sformatf(
           "first read of ID gives %h, response %0d", data, response));

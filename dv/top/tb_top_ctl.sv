@@ -20,7 +20,6 @@
   localparam int CtlIrqPivot = 4;
   localparam int CtlIrqFailed = 6;
   localparam logic [6:0] CtlIrqFixedBits = 7'h6f;
-  localparam int CtlFirstEdge = 4;
   localparam int CtlDetectSlack = 16;
   localparam int CtlPacketSlack = 8;
   localparam int CtlWaitLimit = 400000;
@@ -113,7 +112,7 @@
   endtask
 
   // Releases reset at a falling edge with a write and a read on the register port and a start
-  // beat on every input port already offered, and checks that each is accepted on the fourth
+  // beat on every input port already offered, and checks that each is accepted on the sixth
   // rising edge. The start beats open a block with no job queued, which is taken whole.
   task automatic ctl_release(input logic [15:0] number, input logic [11:0] write_address,
                              input logic [31:0] write_data, input logic [11:0] read_address,
@@ -177,14 +176,16 @@
     s_axi_bready = 1'b0;
     s_axi_rready = 1'b0;
     axil_busy = 1'b0;
-    check(aw_edge == CtlFirstEdge && w_edge == CtlFirstEdge, $sformatf(
+    check(aw_edge == FirstTransferEdge && w_edge == FirstTransferEdge, $sformatf(
           "write offered at the release of reset: address taken on edge %0d, data on edge %0d, expected %0d",
           aw_edge,
           w_edge,
-          CtlFirstEdge
+          FirstTransferEdge
           ));
-    check(ar_edge == CtlFirstEdge, $sformatf(
-          "read offered at the release of reset taken on edge %0d, expected %0d", ar_edge, CtlFirstEdge
+    check(ar_edge == FirstTransferEdge, $sformatf(
+          "read offered at the release of reset taken on edge %0d, expected %0d",
+          ar_edge,
+          FirstTransferEdge
           ));
     check(b_edge > 0 && write_response === RespOkay, $sformatf(
           "first write %03h: response %0d on edge %0d", write_address, write_response, b_edge));
@@ -196,25 +197,25 @@
           read_expected
           ));
     for (int port = 0; port < Ports; port++) begin
-      check(port_edge[port] == CtlFirstEdge, $sformatf(
+      check(port_edge[port] == FirstTransferEdge, $sformatf(
             "start beat offered on input %0d at the release of reset taken on edge %0d, expected %0d",
             port,
             port_edge[port],
-            CtlFirstEdge
+            FirstTransferEdge
             ));
     end
     $display("%0d: after reset %0d: aw %0d w %0d ar %0d b %0d r %0d, inputs %0d %0d %0d %0d %0d",
              cycle, ctl_resets, aw_edge, w_edge, ar_edge, b_edge, r_edge, port_edge[0],
              port_edge[1], port_edge[2], port_edge[3], port_edge[4]);
 
-    // no job is queued, so the block goes without backpressure after the first three edges
+    // no job is queued, so the block goes without backpressure after the first five edges
     while (!sources_idle()) @(negedge clk);
     for (int port = 0; port < Ports; port++) begin
-      check(port_stalls[port] - stalls_before[port] == CtlFirstEdge - 1, $sformatf(
+      check(port_stalls[port] - stalls_before[port] == FirstTransferEdge - 1, $sformatf(
             "input %0d held off the block sent after reset for %0d cycles, expected %0d",
             port,
             port_stalls[port] - stalls_before[port],
-            CtlFirstEdge - 1
+            FirstTransferEdge - 1
             ));
       port_go[port] = 1'b0;
     end
