@@ -5,8 +5,9 @@ The plan was reviewed before design work by reviewers who had no part in it, wor
 through it. A second review of the plan added the cases R-1 to R-5, and a review of the permutation
 banks in one wide macro per bank added PB-1 to PB-4, a review of the abort and watchdog
 specification added AW-1 to AW-11, and a review of the flush after a processing watchdog expiry
-added FL-1 to FL-11. Each row gives the failing case, its severity,
-the fix now in the specification, and the test or run that covers it.
+added FL-1 to FL-11. RS-1 comes from a layout of ``pfd_sch`` rather than from a review. Each row
+gives the failing case, its severity, the fix now in the specification, and the test or run that
+covers it.
 A test named as planned has not been written yet.
 
 ======= ======== ============================================== ============================================= =========================
@@ -157,4 +158,11 @@ FL-10   low      The retirement bound after the last packet     dec_bits_idle ri
                  dec_bits_idle.
 FL-11   low      The known-issues list named the flush tests as The tests pass and left the list.             make test
                  failing after the flush was built.
+RS-1    high     One run of the layout of pfd_sch misses hold   Each unit registers the synchronized reset in common-sim,
+                 on the removal checks of the flops reset by    two local stages (pfd_rst_local), with one    top-reset-ports-sim,
+                 rst_n, by 629 ps at WC and 359 ps at BC. One   stage-2 flop for each submodule instance. The top-reset-mid-traffic-sim
+                 synchronizer flop in pfd_top drives the        ready outputs now rise after the fifth rising and the top checker in
+                 asynchronous reset of about 208,000 flops in   edge after the release.                       every top-level test;
+                 the eight units through one net.                                                             pfd_sch has not been laid
+                                                                                                              out again
 ======= ======== ============================================== ============================================= =========================

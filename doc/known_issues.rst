@@ -20,13 +20,11 @@ Missed targets
   the layout. ``make pnr`` has laid out ``pfd_ctl``, ``pfd_map``, ``pfd_ic`` and ``pfd_ilv``, each
   with no negative slack at either corner (README). ``pfd_fft``, ``pfd_slv`` and ``pfd_dec`` have
   not been laid out, so their timing rests on the estimate.
-- Hold in the layout of ``pfd_sch`` (one run of ``make pnr-sch``). Setup is met at both corners,
-  but the removal checks of the flops reset by ``rst_n`` miss hold by 629 ps at WC and 359 ps at
-  BC, after the flow's hold repair added chains of buffers. The unit's constraints give ``rst_n``
-  a minimum input delay of 50 ps against an ideal clock, while the clock tree of this macro-heavy
-  unit delays the flops' clock by several hundred picoseconds. In ``pfd_top`` the reset comes from
-  the synchronizer flop on the same clock tree, so the constraint is likely too pessimistic, but
-  that has not been shown.
+- Hold in the layout of ``pfd_sch``. One run of ``make pnr-sch`` missed hold on the removal checks
+  of the flops reset by ``rst_n`` (review finding RS-1). Every unit now registers the reset locally
+  before its logic, but ``pfd_sch`` has not been laid out again, so its hold is not known. The
+  layouts of ``pfd_ctl``, ``pfd_map``, ``pfd_ic`` and ``pfd_ilv`` and the synthesis of the block
+  were also run before that change.
 - Equivalence of the routed netlists. Only that of ``pfd_ctl`` has been proved equal to its RTL.
   The check of ``pfd_map`` ended undecided after its 1,800 s budget, with 50 compare points of
   its arithmetic open, and the others have not been run.

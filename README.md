@@ -131,11 +131,11 @@ numpy and scipy.
 | layout of `pfd_sch` | same | missed: setup 205 / 1,083 ps, hold -629 / -359 ps on the removal paths from `rst_n`, 109,353 cells, 60 macros, 0 unrouted, 0 DRC | `make pnr-sch` |
 
 The QPSK BER figures count Eb per payload bit and receive antenna over 200 to 400 blocks per point
-(`dv/ber/README.rst`). Synthesis was run once on the design as committed here. The block is far
-past the size of one layout run, so `make pnr` lays it out unit by unit from one configuration and
-one set of constraints (`syn/README.rst`). The five units in the table were laid out whole on the
-design as committed here, and `pfd_sch` misses hold (`doc/known_issues.rst`). `pfd_fft`, `pfd_slv`
-and `pfd_dec` have not been laid out. Of the routed netlists, that of `pfd_ctl` is proved equal to
+(`dv/ber/README.rst`). The block is far past the size of one layout run, so `make pnr` lays it out
+unit by unit from one configuration and one set of constraints (`syn/README.rst`). Synthesis and
+the layouts of the five units in the table were run once, before each unit registered its reset
+locally, and have not been run since (`doc/known_issues.rst`). `pfd_fft`, `pfd_slv` and `pfd_dec`
+have not been laid out. Of the routed netlists, that of `pfd_ctl` is proved equal to
 its RTL, the check of `pfd_map` was undecided after its 1,800 s budget, and the others have not
 been checked. The
 synthesis, layout and simulation tools are described in `tools/README.rst`.
