@@ -23,8 +23,8 @@ Missed targets
 - Hold in the layout of ``pfd_sch``. One run of ``make pnr-sch`` missed hold on the removal checks
   of the flops reset by ``rst_n`` (review finding RS-1). Every unit now registers the reset locally
   before its logic, but ``pfd_sch`` has not been laid out again, so its hold is not known. The
-  layouts of ``pfd_ctl``, ``pfd_map``, ``pfd_ic`` and ``pfd_ilv`` and the synthesis of the block
-  were also run before that change.
+  layouts of ``pfd_ctl``, ``pfd_map``, ``pfd_ic`` and ``pfd_ilv`` were also run before that
+  change.
 - Equivalence of the routed netlists. Only that of ``pfd_ctl`` has been proved equal to its RTL.
   The check of ``pfd_map`` ended undecided after its 1,800 s budget, with 50 compare points of
   its arithmetic open, and the others have not been run.
@@ -46,8 +46,7 @@ Missed targets
 Features not yet built
 ----------------------
 
-- Layout of ``pfd_fft``, ``pfd_slv`` (about 520,000 cells) and ``pfd_dec`` (about 740,000 cells),
-  the gate-level test of the synthesized block and its start from unknown values.
+- Layout of ``pfd_fft``, ``pfd_slv`` (about 520,000 cells) and ``pfd_dec`` (about 740,000 cells).
 - The proof of a bound on completion time. It needs a parameter for the number of users in the
   sequencing modules of ``pfd_sch`` and bounded-latency stand-ins for the engines
   (``formal/README.rst``), and is checked in simulation only, by the cycle targets of the
@@ -58,6 +57,10 @@ Features not yet built
 Weaknesses
 ----------
 
+- The gate-level test of the synthesized netlist (``make gate-sim``) runs one short case, with the
+  checks at the ports and the comparison with the model only, because the bound checkers and the
+  unit taps cannot reach into the flat netlist. It runs with zero delay, so it shows neither timing
+  faults nor hazards on the asynchronous reset.
 - The inverse transform's output shift assumes the growth of a random spectrum. A spectrum
   concentrated on a few bins saturates, and every saturated output is counted in CNT_SAT.
 - ``pfd_dec`` is about 740,000 cells when synthesized alone, most of it in the add-compare-select

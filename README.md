@@ -87,25 +87,27 @@ What runs today, bit-exact against the bit-true model in both simulators:
 The test command is
 
 ```
-make lint test elab mutants formal
+make lint test elab gate-sim gate-xstart mutants formal
 ```
 
 and `.ci/run` runs its steps in three lanes side by side (the tests, the mutants, and lint,
-elaboration and the proofs).
+elaboration, the gate-level tests and the proofs).
 
-`make lint` runs Verilator and slang on each unit and on the whole design, `make test` runs the
-unit and top-level testbenches in both simulators, the model self-checks and a short BER
-comparison, `make elab` reads the whole design in synthesis and refuses latches, combinational
-loops and undriven or multiply driven nets, and `make mutants` applies the deliberate one-line
-faults of `dv/mutants/mutants.tsv` to copies of the tree for the units listed in
-`dv/mutants/enabled_units.txt` and requires the named test to catch each one, or a proof, by the
-equivalence checker or by a formal miter of the changed module against the original, that the
-change is equal to the original. `make formal` runs the proofs of `formal/README.rst`.
-`make coverage` runs the Verilator tests with coverage and then `make coverage-report`, which
-requires 90% of the lines and branches of each unit and every cover point of the test plan
-(`dv/test_plan.rst`). It is not part of CI yet (`doc/known_issues.rst`). `make synth`,
-`make pnr`, `make ber` and `make ber-qam` also run outside CI. The models need Python 3 with
-numpy and scipy.
+`make lint` runs Verilator and slang on each unit and on the whole design, `make test` runs the unit
+and top-level testbenches in both simulators, the model self-checks and a short BER comparison,
+`make elab` reads the whole design in synthesis and refuses latches, combinational loops and
+undriven or multiply driven nets, `make gate-sim` and `make gate-xstart` run the synthesized netlist
+in the simulator, one top-level case against the model and a start from unknown values
+(`dv/README.rst`), synthesizing the block first when the netlist is older than the sources, and
+`make mutants` applies the deliberate one-line faults of `dv/mutants/mutants.tsv` to copies of the
+tree for the units listed in `dv/mutants/enabled_units.txt` and requires the named test to catch
+each one, or a proof, by the equivalence checker or by a formal miter of the changed module against
+the original, that the change is equal to the original. `make formal` runs the proofs of
+`formal/README.rst`. `make coverage` runs the Verilator tests with coverage and then `make
+coverage-report`, which requires 90% of the lines and branches of each unit and every cover point of
+the test plan (`dv/test_plan.rst`). It is not part of CI yet (`doc/known_issues.rst`). `make pnr`,
+`make ber` and `make ber-qam` also run outside CI, and `make synth` runs there only for the
+gate-level tests. The models need Python 3 with numpy and scipy.
 
 ## Results
 
@@ -123,7 +125,9 @@ numpy and scipy.
 | last input beat to status record of the 8-user, 8-iteration job received while a stuck job is flushed | 70,000 cycles | 66,334 to 66,474 cycles | `make test-top-flush-forward-sim` (and the other five flush tests) |
 | proofs of `formal/README.rst`: buffer ownership, no job lost or duplicated through an abort or a failure while processed, one status per job, stream resynchronization | every task passes | 14 of 14 tasks pass (7 proofs); the completion-time bound is not proved yet | `make formal` |
 | one-line faults of `dv/mutants/mutants.tsv`, 30 rows in all units | each killed by its test or proved equal, at most 2 waived | 28 killed or proved, 2 waived | `make mutants` |
-| synthesis at 3.0 ns, slow corner, with the fakeram macros | no negative slack | met by the layout estimate with 75 ps to spare (-508 ps before repair), 1,735,752 cells, 208,341 registers, 546,191 um2, 155 macros | `make synth` |
+| synthesis at 3.0 ns, slow corner, with the fakeram macros | no negative slack | met by the layout estimate with 22 ps to spare (-410 ps before repair), 1,727,980 cells, 208,423 registers, 545,267 um2, 155 macros | `make synth` |
+| synthesized netlist in the simulator, one QPSK user on four antennas at iteration cap 1, compared bit for bit with the model | passes | passes, 53,237 cycles in 3.6 minutes on two threads, 3.8 GB | `make gate-sim` |
+| synthesized netlist started from unknown values: control outputs known from the first rising edge in reset, ready outputs high after the fifth rising edge after the release | as specified | every control output known in every cycle, ready outputs high after the fifth edge, 12 seconds, 2.4 GB | `make gate-xstart` |
 | layout of `pfd_ctl`: worst setup slack WC / BC, worst hold slack WC / BC | no negative slack, every net routed, no DRC | 878 / 1,555 ps, 65.5 / 19.7 ps, 22,185 cells, 0 unrouted, 0 DRC; routed netlist proved equal to the RTL | `make pnr-ctl` |
 | layout of `pfd_map` | same | 268 / 1,634 ps, 61.6 / 17.6 ps, 62,663 cells, 0 unrouted, 0 DRC | `make pnr-map` |
 | layout of `pfd_ic` | same | 256 / 1,549 ps, 66.2 / 17.2 ps, 192,527 cells, 3 macros, 0 unrouted, 0 DRC | `make pnr-ic` |
@@ -133,8 +137,10 @@ numpy and scipy.
 The QPSK BER figures count Eb per payload bit and receive antenna over 200 to 400 blocks per point
 (`dv/ber/README.rst`). The block is far past the size of one layout run, so `make pnr` lays it out
 unit by unit from one configuration and one set of constraints (`syn/README.rst`). Synthesis and
-the layouts of the five units in the table were run once, before each unit registered its reset
-locally, and have not been run since (`doc/known_issues.rst`). `pfd_fft`, `pfd_slv` and `pfd_dec`
+the two gate-level tests were run on the design as committed here, the synthesis in 1.5 to 5
+minutes on four threads with a peak of 4.5 GB, depending on the load of the machine. The layouts of
+the five units in the table were run once, before each unit registered its reset locally, and have
+not been run since (`doc/known_issues.rst`). `pfd_fft`, `pfd_slv` and `pfd_dec`
 have not been laid out. Of the routed netlists, that of `pfd_ctl` is proved equal to
 its RTL, the check of `pfd_map` was undecided after its 1,800 s budget, and the others have not
 been checked. The
