@@ -13,6 +13,9 @@ module tb_top;
   localparam int EstBeats = 1 + PFD_N * PFD_PAIRS;
   localparam int SettleCycles = 200;
 
+  // the first transfer on any port after the release of reset, counted in rising edges
+  localparam int FirstTransferEdge = 6;
+
   localparam logic [11:0] AddrId = 12'h000;
   localparam logic [11:0] AddrCtrl = 12'h004;
   localparam logic [11:0] AddrStatus = 12'h008;
@@ -826,39 +829,110 @@ module tb_top;
           ));
   endtask
 
-  // the first read is offered in the first cycle after the release of reset
+  // ready outputs of the block that are not at the given level
+  function automatic string readies_not(input logic level);
+    string names = "";
+    if (s_axi_awready !== level) names = {names, " awready"};
+    if (s_axi_wready !== level) names = {names, " wready"};
+    if (s_axi_arready !== level) names = {names, " arready"};
+    for (int port = 0; port < Ports; port++) begin
+      if (in_ready[port] !== level) names = {names, $sformatf(" tready of input %0d", port)};
+    end
+    return names;
+  endfunction
+
+  // valid outputs of the block and irq that are not low
+  function automatic string valids_not_low();
+    string names = "";
+    if (s_axi_bvalid !== 1'b0) names = {names, " bvalid"};
+    if (s_axi_rvalid !== 1'b0) names = {names, " rvalid"};
+    if (m_axis_bits_tvalid !== 1'b0) names = {names, " m_axis_bits_tvalid"};
+    if (m_axis_status_tvalid !== 1'b0) names = {names, " m_axis_status_tvalid"};
+    if (irq !== 1'b0) names = {names, " irq"};
+    return names;
+  endfunction
+
+  // Sampled just before a rising edge counted from the release of reset: every ready low before
+  // the first transfer edge and every ready high on it, and no valid output up to that edge.
+  function automatic string release_misfits(input int edges);
+    string wrong = "";
+    if (edges < FirstTransferEdge && readies_not(1'b0) != "") wrong = {" high:", readies_not(1'b0)};
+    if (edges == FirstTransferEdge && readies_not(1'b1) != "") wrong = {" low:", readies_not(1'b1)};
+    if (edges <= FirstTransferEdge && valids_not_low() != "") wrong = {wrong, " valid:", valids_not_low()};
+    return wrong == "" ? "" : $sformatf(" (edge %0d%s)", edges, wrong);
+  endfunction
+
+  // A write of the read-only ID and a read of ID are offered from the release of reset. Both
+  // must be taken on the first transfer edge, and the write must change nothing.
   task automatic first_access();
-    logic [31:0] data;
-    logic [1:0] response;
+    logic [31:0] data = 32'hx;
+    logic [1:0] read_response = 2'bxx;
+    logic [1:0] write_response = 2'bxx;
     int edges = 0;
-    int accepted = 0;
-    bit data_done = 1'b0;
+    int aw_edge = 0;
+    int w_edge = 0;
+    int ar_edge = 0;
+    int b_edge = 0;
+    int r_edge = 0;
+    string misfits = "";
     axil_acquire();
+    s_axi_awvalid = 1'b1;
+    s_axi_awaddr  = AddrId;
+    s_axi_wvalid  = 1'b1;
+    s_axi_wdata   = 32'd0;
+    s_axi_wstrb   = 4'hf;
+    s_axi_bready  = 1'b1;
     s_axi_arvalid = 1'b1;
     s_axi_araddr  = AddrId;
     s_axi_rready  = 1'b1;
-    while (!data_done && edges < 100) begin
+    while ((b_edge == 0 || r_edge == 0) && edges < 100) begin
       #(SampleDelay);
       edges++;
-      if (s_axi_arvalid && s_axi_arready) accepted = edges;
-      if (s_axi_rvalid && s_axi_rready) begin
-        data_done = 1'b1;
+      misfits = {misfits, release_misfits(edges)};
+      if (s_axi_awvalid && s_axi_awready && aw_edge == 0) aw_edge = edges;
+      if (s_axi_wvalid && s_axi_wready && w_edge == 0) w_edge = edges;
+      if (s_axi_arvalid && s_axi_arready && ar_edge == 0) ar_edge = edges;
+      if (s_axi_bvalid && s_axi_bready && b_edge == 0) begin
+        b_edge = edges;
+        write_response = s_axi_bresp;
+      end
+      if (s_axi_rvalid && s_axi_rready && r_edge == 0) begin
+        r_edge = edges;
+        read_response = s_axi_rresp;
         data = s_axi_rdata;
-        response = s_axi_rresp;
       end
       @(negedge clk);
-      if (accepted > 0) s_axi_arvalid = 1'b0;
+      if (aw_edge > 0) s_axi_awvalid = 1'b0;
+      if (w_edge > 0) s_axi_wvalid = 1'b0;
+      if (ar_edge > 0) s_axi_arvalid = 1'b0;
+      if (b_edge > 0) s_axi_bready = 1'b0;
+      if (r_edge > 0) s_axi_rready = 1'b0;
     end
+    s_axi_awvalid = 1'b0;
+    s_axi_wvalid = 1'b0;
+    s_axi_arvalid = 1'b0;
+    s_axi_bready = 1'b0;
     s_axi_rready = 1'b0;
     axil_busy = 1'b0;
-    check(accepted == 4, $sformatf(
-          "read offered at the release of reset was accepted on rising edge %0d, expected the fourth",
-          accepted
+    check(misfits == "", {"outputs after the release of reset:", misfits});
+    check(aw_edge == FirstTransferEdge && w_edge == FirstTransferEdge, $sformatf(
+          "write offered at the release of reset: address taken on rising edge %0d, data on %0d, expected %0d",
+          aw_edge,
+          w_edge,
+          FirstTransferEdge
           ));
-    check(data_done && data === IdValue && response === RespOkay, $sformatf(
-          "first read of ID gives %h, response %0d", data, response));
-    $display("%0d: the read offered at the release of reset was accepted on rising edge %0d",
-             cycle, accepted);
+    check(ar_edge == FirstTransferEdge, $sformatf(
+          "read offered at the release of reset was accepted on rising edge %0d, expected %0d",
+          ar_edge,
+          FirstTransferEdge
+          ));
+    check(b_edge > FirstTransferEdge && write_response === RespOkay, $sformatf(
+          "write of ID at the release of reset: response %0d on rising edge %0d", write_response,
+          b_edge));
+    check(r_edge > FirstTransferEdge && data === IdValue && read_response === RespOkay, $sformatf(
+          "first read of ID gives %h, response %0d, on rising edge %0d", data, read_response, r_edge));
+    $display("%0d: the write and read offered at the release of reset were accepted on rising edges %0d %0d %0d",
+             cycle, aw_edge, w_edge, ar_edge);
   endtask
 
   task automatic reset_values();

@@ -20,7 +20,6 @@
   localparam int CtlIrqPivot = 4;
   localparam int CtlIrqFailed = 6;
   localparam logic [6:0] CtlIrqFixedBits = 7'h6f;
-  localparam int CtlFirstEdge = 4;
   localparam int CtlDetectSlack = 16;
   localparam int CtlPacketSlack = 8;
   localparam int CtlWaitLimit = 400000;
@@ -113,8 +112,9 @@
   endtask
 
   // Releases reset at a falling edge with a write and a read on the register port and a start
-  // beat on every input port already offered, and checks that each is accepted on the fourth
-  // rising edge. The start beats open a block with no job queued, which is taken whole.
+  // beat on every input port already offered, and checks that each is accepted on the first
+  // transfer edge. Both output streams are ready from the release, and nothing may leave on them.
+  // The start beats open a block with no job queued, which is taken whole.
   task automatic ctl_release(input logic [15:0] number, input logic [11:0] write_address,
                              input logic [31:0] write_data, input logic [11:0] read_address,
                              input logic [31:0] read_expected);
@@ -128,6 +128,8 @@
     logic [1:0] write_response = 2'bxx;
     logic [1:0] read_response = 2'bxx;
     logic [31:0] read_data = 32'hx;
+    string misfits = "";
+    string output_beats = "";
     ctl_queue_stray_block(number);
     for (int port = 0; port < Ports; port++) begin
       port_edge[port] = 0;
@@ -146,9 +148,16 @@
     s_axi_arvalid = 1'b1;
     s_axi_araddr = read_address;
     s_axi_rready = 1'b1;
+    force m_axis_bits_tready = 1'b1;
+    force m_axis_status_tready = 1'b1;
     rst_n = 1'b1;
     for (int edges = 1; edges <= 40; edges++) begin
       #(SampleDelay);
+      misfits = {misfits, release_misfits(edges)};
+      if (m_axis_bits_tvalid !== 1'b0 || m_axis_status_tvalid !== 1'b0) begin
+        output_beats = {output_beats, $sformatf(" edge %0d: bits %b status %b", edges,
+                                                m_axis_bits_tvalid, m_axis_status_tvalid)};
+      end
       if (s_axi_awvalid && s_axi_awready && aw_edge == 0) aw_edge = edges;
       if (s_axi_wvalid && s_axi_wready && w_edge == 0) w_edge = edges;
       if (s_axi_arvalid && s_axi_arready && ar_edge == 0) ar_edge = edges;
@@ -177,18 +186,23 @@
     s_axi_bready = 1'b0;
     s_axi_rready = 1'b0;
     axil_busy = 1'b0;
-    check(aw_edge == CtlFirstEdge && w_edge == CtlFirstEdge, $sformatf(
+    release m_axis_bits_tready;
+    release m_axis_status_tready;
+    check(misfits == "", {"outputs after the release of reset:", misfits});
+    check(output_beats == "", {"a beat offered on an output stream after the release of reset:",
+                               output_beats});
+    check(aw_edge == FirstTransferEdge && w_edge == FirstTransferEdge, $sformatf(
           "write offered at the release of reset: address taken on edge %0d, data on edge %0d, expected %0d",
           aw_edge,
           w_edge,
-          CtlFirstEdge
+          FirstTransferEdge
           ));
-    check(ar_edge == CtlFirstEdge, $sformatf(
-          "read offered at the release of reset taken on edge %0d, expected %0d", ar_edge, CtlFirstEdge
+    check(ar_edge == FirstTransferEdge, $sformatf(
+          "read offered at the release of reset taken on edge %0d, expected %0d", ar_edge, FirstTransferEdge
           ));
-    check(b_edge > 0 && write_response === RespOkay, $sformatf(
+    check(b_edge > FirstTransferEdge && write_response === RespOkay, $sformatf(
           "first write %03h: response %0d on edge %0d", write_address, write_response, b_edge));
-    check(r_edge > 0 && read_response === RespOkay && read_data === read_expected, $sformatf(
+    check(r_edge > FirstTransferEdge && read_response === RespOkay && read_data === read_expected, $sformatf(
           "first read %03h in the cycle of the first write: %h (response %0d), expected %h",
           read_address,
           read_data,
@@ -196,25 +210,25 @@
           read_expected
           ));
     for (int port = 0; port < Ports; port++) begin
-      check(port_edge[port] == CtlFirstEdge, $sformatf(
+      check(port_edge[port] == FirstTransferEdge, $sformatf(
             "start beat offered on input %0d at the release of reset taken on edge %0d, expected %0d",
             port,
             port_edge[port],
-            CtlFirstEdge
+            FirstTransferEdge
             ));
     end
     $display("%0d: after reset %0d: aw %0d w %0d ar %0d b %0d r %0d, inputs %0d %0d %0d %0d %0d",
              cycle, ctl_resets, aw_edge, w_edge, ar_edge, b_edge, r_edge, port_edge[0],
              port_edge[1], port_edge[2], port_edge[3], port_edge[4]);
 
-    // no job is queued, so the block goes without backpressure after the first three edges
+    // no job is queued, so the block goes without backpressure after the first transfer edge
     while (!sources_idle()) @(negedge clk);
     for (int port = 0; port < Ports; port++) begin
-      check(port_stalls[port] - stalls_before[port] == CtlFirstEdge - 1, $sformatf(
+      check(port_stalls[port] - stalls_before[port] == FirstTransferEdge - 1, $sformatf(
             "input %0d held off the block sent after reset for %0d cycles, expected %0d",
             port,
             port_stalls[port] - stalls_before[port],
-            CtlFirstEdge - 1
+            FirstTransferEdge - 1
             ));
       port_go[port] = 1'b0;
     end
