@@ -428,8 +428,9 @@ def table_load(writes, bank_state, bank, kind, entries):
     writes.extend(("W", ADDR["PERM_DATA"], int(entry) & 0x7FF) for entry in entries)
 
 
-def table_commit(writes, bank_state, bank, kind, entries, busy_cycles=None):
-    """A valid table, committed; with busy_cycles, the build is checked against the stated time."""
+def table_commit(writes, bank_state, bank, kind, entries, busy_cycles=None, wait=True):
+    """A valid table, committed; with busy_cycles, the build is checked against the stated time.
+    Without wait, the lines end at the commit and the testbench follows the build itself."""
     table_load(writes, bank_state, bank, kind, entries)
     writes.append(("W", ADDR["PERM_COMMIT"], 1))
     if busy_cycles is not None:
@@ -441,9 +442,10 @@ def table_commit(writes, bank_state, bank, kind, entries, busy_cycles=None):
         writes.append(("W", ADDR["IRQ_STATUS"], 1 << 2))
         writes.append(("D", busy_cycles))
         writes.append(("R", ADDR["STATUS"], 1 << 16, 0))
-    writes.append(("P", ADDR["STATUS"], 1 << 16, 0))
     bank_state[bank] = (True, TABLE_KINDS[kind])
-    writes.append(perm_valid_read(bank_state))
+    if wait:
+        writes.append(("P", ADDR["STATUS"], 1 << 16, 0))
+        writes.append(perm_valid_read(bank_state))
 
 
 def table_broken(writes, bank_state, bank, kind, entries):
@@ -501,7 +503,7 @@ def register_steps(steps, writes, bank_state, rng, loaded_banks):
             bank = int(step["load_bank"])
             kind = step.get("table", "bit")
             entries = link.random_permutation(rng, TABLE_LENGTHS[kind])
-            table_commit(writes, bank_state, bank, kind, entries)
+            table_commit(writes, bank_state, bank, kind, entries, wait=step.get("build_wait", True))
             loaded_banks[bank] = entries
         else:
             raise SystemExit(f"unknown register step {step}")
