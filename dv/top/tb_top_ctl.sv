@@ -2523,6 +2523,156 @@
     #10;
   endtask
 
+  // commit interlock: bank 6 is rebuilt, bank 7 committed again behind the rebuild, bank 8
+  // loaded afresh
+  localparam int CtlDamagedBank = 6;
+  localparam int CtlCommittedBank = 7;
+  localparam int CtlFreshBank = 8;
+  localparam logic [31:0] CtlInterlockBanks = 32'h0000_01c0;
+
+  // STATUS bits 16 and 17 and the bank field
+  task automatic ctl_build_status(input bit pending, input bit rebuild, input int bank,
+                                  input string what);
+    logic [31:0] data;
+    ctl_status(data);
+    check(data[CtlStatusBuild] === pending && data[CtlStatusRebuild] === rebuild &&
+          int'(data[CtlStatusBank+:4]) == bank, $sformatf(
+          "%s: STATUS %h, expected commit pending %b, rebuild %b, bank %0d", what, data, pending,
+          rebuild, bank));
+  endtask
+
+  // PERM_VALID of banks 6 to 8, all bit tables
+  task automatic ctl_interlock_valid(input logic [31:0] valid, input string what);
+    read_expect(AddrPermValid, valid, CtlInterlockBanks | CtlInterlockBanks << 16,
+                {what, ": PERM_VALID"});
+  endtask
+
+  // Jobs on bank 7 pushed before a commit of it, while the commit waits for a rebuild of bank 6,
+  // and while it builds, then a job on bank 8 pushed while a fresh table of it builds. A job
+  // pushed after a commit reaches its decoder pass only after its estimates block, long after the
+  // build has ended, so the jobs check validation, status, order and bits rather than the wait.
+  task automatic ctl_perm_commit_interlock_test();
+    logic [31:0] after;
+    logic [31:0] data;
+    int first_header;
+    int waited;
+    int rebuild_end;
+    int commit_answer;
+    int early = 0;
+    int damaged = 1;
+    int pending = 2;
+    int building = 3;
+    int fresh = 4;
+    int last = 5;
+    string what = "commit behind a rebuild";
+    string name;
+    if (job_count != 6) $fatal(1, "the commit interlock test needs a case of six jobs");
+    ctl_expect_invalid(fresh);
+    ctl_unprocessed[fresh] = 1'b1;
+    ctl_start(7'h00);
+
+    // bank 7 is the bank of PERM_CTRL from here on; a commit is refused while user 1 of the
+    // first job decodes on it
+    ctl_play_job();
+    ctl_interlock_valid(32'h0000_00c0, "after the first push");
+    ctl_send_blocks(early, 1'b1, 1'b1);
+    waited = 0;
+    while (u_dut.ilv_dec_valid[1] !== 1'b1 && records_got <= early && waited < CtlWaitLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(u_dut.ilv_dec_valid[1] === 1'b1, $sformatf(
+          "job tag %02x: no decoder step of user 1 seen", job_tag[early]));
+    write_expect(AddrPermCommit, 32'd1, 4'hf, RespSlvErr);
+    ctl_build_status(1'b0, 1'b0, 0, "PERM_COMMIT while a job decodes on the bank");
+    ctl_table_irq(32'h0000_0004, "after the refused PERM_COMMIT");
+    ctl_clean_record(early);
+    ctl_table_irq(32'h0000_0001, "after the first record");
+
+    // a damaged read of bank 6 starts its rebuild, and bank 7 is committed behind it
+    first_header = ctl_header_tag.size();
+    ctl_play_job();
+    ctl_expect_parity(damaged);
+    ctl_rebuild_arm(damaged, CtlDamagedBank, 41, 1'b1);
+    ctl_send_blocks(damaged, 1'b1, 1'b1);
+    ctl_wait_flip(damaged);
+    ctl_rebuild_seen(CtlDamagedBank, what);
+    write_expect(AddrPermCommit, 32'd1, 4'hf, RespOkay);
+    commit_answer = cycle;
+    ctl_build_status(1'b1, 1'b1, CtlDamagedBank, {what, ": after the commit"});
+    ctl_interlock_valid(32'h0000_00c0, {what, ": with the commit pending"});
+
+    // a job on bank 7 pushed while its commit waits
+    ctl_play_job();
+    ctl_status(data);
+    check(data[CtlStatusBuild] === 1'b1, $sformatf(
+          "%s: STATUS %h after the push of job tag %02x, the commit of bank %0d must still be pending",
+          what, data, job_tag[pending], CtlCommittedBank));
+    if (data[CtlStatusRebuild] === 1'b1) ctl_rebuild_last = cycle;
+    ctl_send_blocks(pending, 1'b1, 1'b1);
+
+    // the build of bank 7 follows the rebuild, and a job on the bank is pushed during it
+    ctl_rebuild_wait_end(CtlDamagedBank, -1, what, after);
+    rebuild_end = ctl_rebuild_cleared;
+    check(after[CtlStatusBuild] === 1'b1 && int'(after[CtlStatusBank+:4]) == CtlCommittedBank,
+          $sformatf("%s: STATUS %h when the rebuild has ended, the build of bank %0d expected", what,
+                    after, CtlCommittedBank));
+    ctl_play_job();
+    ctl_build_status(1'b1, 1'b0, CtlCommittedBank, $sformatf(
+                     "%s: after the push of job tag %02x", what, job_tag[building]));
+    ctl_send_blocks(building, 1'b1, 1'b1);
+    do ctl_status(data); while (data[CtlStatusBuild] !== 1'b0 && cycle - rebuild_end < 2 * CtlBitBuild);
+    $display("MEASURE %s: commit answered at cycle %0d, rebuild of bank %0d seen clear at %0d, build of bank %0d shown for %0d cycles after it",
+             what, commit_answer, CtlDamagedBank, rebuild_end, CtlCommittedBank,
+             cycle - rebuild_end);
+    check(data[CtlStatusBuild] === 1'b0 && cycle - rebuild_end >= CtlBitBuild - CtlBuildSlack &&
+          cycle - rebuild_end <= CtlBitBuild + CtlBuildSlack, $sformatf(
+          "%s: the build of bank %0d shown for %0d cycles after the rebuild, a build takes %0d", what,
+          CtlCommittedBank, cycle - rebuild_end, CtlBitBuild));
+    ctl_build_status(1'b0, 1'b0, 0, {what, ": after the build"});
+    ctl_interlock_valid(32'h0000_00c0, {what, ": after the build"});
+
+    // bank 8 loaded afresh; a job pushed on it before its build ends is INVALID
+    ctl_play_job();
+    ctl_build_status(1'b1, 1'b0, CtlFreshBank, $sformatf(
+                     "fresh commit: after the push of job tag %02x", job_tag[fresh]));
+    ctl_interlock_valid(32'h0000_00c0, "fresh commit: during the build");
+    waited = 0;
+    do begin
+      ctl_status(data);
+      waited++;
+    end while (data[CtlStatusBuild] !== 1'b0 && waited < PollLimit);
+    ctl_interlock_valid(CtlInterlockBanks, "fresh commit: after the build");
+
+    // both committed banks in one job
+    ctl_play_job();
+    ctl_send_blocks(last, 1'b1, 1'b1);
+
+    ctl_wait_record(damaged);
+    ctl_rebuild_flip_check(damaged, CtlDamagedBank, 1'b1, first_header);
+    ctl_clean_record(pending);
+    ctl_clean_record(building);
+    ctl_wait_record(fresh);
+    ctl_clean_record(last);
+    ctl_table_irq(32'h0000_0009, "after the last record");
+    ctl_interlock_valid(CtlInterlockBanks, "at the end");
+    ctl_records_end();
+
+    // the damaged job's streams differ from the model's, so the taps are not counted
+`ifndef TB_TOP_NO_TAPS
+    $display("tap errors, not counted: %0d", u_taps.errors);
+`endif
+    name = {ctl_test, " ", case_name};
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED tb_top %s: %0d checks, %0d records", name, checks, records_got);
+      $finish;
+    end else begin
+      $display("TEST FAILED tb_top %s: %0d errors of %0d checks", name, errors, checks);
+      $fatal(1, "tb_top %s failed", name);
+    end
+    #10;
+  endtask
+
   // The processing watchdog: a zero limit and a changed limit that must not expire with
   // m_axis_bits stalled, an expiry with m_axis_bits stalled, and a run in which nothing expires.
   task automatic ctl_watchdog_test();
@@ -2634,6 +2784,7 @@
       ctl_flush_test(ctl_test.substr(6, ctl_test.len() - 1));
       "abort-start-beats": ctl_abort_start_test();
       "perm-rebuild-wait": ctl_perm_rebuild_wait_test();
+      "perm-commit-interlock": ctl_perm_commit_interlock_test();
       default: $fatal(1, "no test %s", ctl_test);
     endcase
     check(packet_now.size() == 0, $sformatf("%0d words of an unfinished packet", packet_now.size()));
