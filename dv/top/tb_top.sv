@@ -12,8 +12,7 @@ module tb_top;
   localparam int StrayPrefix = 64;
   localparam int EstBeats = 1 + PFD_N * PFD_PAIRS;
   localparam int SettleCycles = 200;
-
-  // the first transfer on any port after the release of reset, counted in rising edges
+  // synchronizer and local release in every unit, then the registered readies
   localparam int FirstTransferEdge = 6;
 
   localparam logic [11:0] AddrId = 12'h000;
