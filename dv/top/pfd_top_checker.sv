@@ -91,7 +91,7 @@ module pfd_top_checker (
     clocked <= 1'b1;
   end
 
-  // rising edges since the release of reset, saturating at the first edge that may transfer
+  // rising edges since the release of reset, saturating at the five on which every ready is low
   localparam logic [2:0] QuietEdges = 3'd5;
 
   logic [2:0] edges_after_release;
