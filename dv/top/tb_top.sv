@@ -1518,6 +1518,7 @@ module tb_top;
 
   `include "tb_top_ctl.sv"
   `include "tb_top_flush.sv"
+  `include "tb_top_faults.sv"
 
   initial begin
     if (!$value$plusargs("vectors=%s", vector_dir)) $fatal(1, "no +vectors=DIR");

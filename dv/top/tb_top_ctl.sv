@@ -2620,6 +2620,11 @@
       ctl_flush_test(ctl_test.substr(6, ctl_test.len() - 1));
       "abort-start-beats": ctl_abort_start_test();
       "perm-rebuild-wait": ctl_perm_rebuild_wait_test();
+      "builder-parity": ctl_builder_parity_test();
+      "abort-rebuild-wait": ctl_abort_rebuild_test();
+      "flush-parity": ctl_flush_parity_test();
+      "flush-write": ctl_flush_write_test();
+      "flush-pivots": ctl_flush_pivots_test();
       default: $fatal(1, "no test %s", ctl_test);
     endcase
     check(packet_now.size() == 0, $sformatf("%0d words of an unfinished packet", packet_now.size()));

@@ -1,0 +1,493 @@
+  // faults that meet a build, a rebuild wait or a flush, run with +ctl_test=NAME
+
+  localparam int FaultGatherLimit = 64;
+  localparam int FaultLateLimit = 64;
+  localparam int FaultFlushHold = 2000;
+  localparam int FaultFlushPass = 2;
+  localparam int FaultBuilderBank = 12;
+  localparam int FaultWaitBank = 9;
+  localparam int FaultBankWords = 128;
+
+  // sch_dec_drop pulses, the first gather start and the positions solved in one pass
+  int fault_drops = 0;
+  int fault_drop_cycle = -1;
+  bit fault_gather_watch = 1'b0;
+  int fault_gather_cycle = -1;
+  int fault_pass_watch = 0;
+  int fault_passes = 0;
+  bit fault_solved[PFD_N];
+  int fault_solved_cycle[PFD_N];
+  int fault_solved_count = 0;
+  int fault_solved_last = -1;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.sch_dec_drop === 1'b1) begin
+        fault_drops++;
+        if (fault_drop_cycle < 0) fault_drop_cycle = cycle;
+      end
+      if (fault_gather_watch && fault_gather_cycle < 0 && u_dut.sch_gather_start === 1'b1) begin
+        fault_gather_cycle = cycle;
+      end
+      if (fault_pass_watch > 0) begin
+        if (u_dut.sch_pass_valid === 1'b1 && u_dut.sch_pass_first === 1'b1) fault_passes++;
+        if (u_dut.slv_out_valid === 1'b1 && fault_passes == fault_pass_watch) begin
+          if (!fault_solved[u_dut.slv_out_pos]) fault_solved_count++;
+          fault_solved[u_dut.slv_out_pos] = 1'b1;
+          fault_solved_cycle[u_dut.slv_out_pos] = cycle;
+          fault_solved_last = cycle;
+        end
+      end
+    end
+  end
+
+  function automatic int fault_retire(input int job);
+`ifndef TB_TOP_NO_TAPS
+    return job_retire_cycle[job];
+`else
+    return status_first_valid[job];
+`endif
+  endfunction
+
+  function automatic int fault_bank_of(input string path);
+    for (int bank = 0; bank < 16; bank++) begin
+      if (pfd_ram_flip_pkg::contains(path, $sformatf("g_bank[%0d].", bank))) return bank;
+    end
+    return -1;
+  endfunction
+
+  // the held gather is let go in the second cycle of sch_flush
+  task automatic fault_release_gather();
+    fork
+      begin
+        while (flush_run < 2) @(negedge clk);
+        release u_dut.ilv_gather_valid;
+        release u_dut.ilv_gather_last;
+        $display("%0d: the gather point is released", cycle);
+      end
+    join_none
+  endtask
+
+  task automatic fault_wait_drop(input int job, input string what);
+    int waited = 0;
+    while (fault_drop_cycle < 0 && records_got <= job && waited < CtlWaitLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(fault_drop_cycle >= 0, $sformatf("job tag %02x %s: no sch_dec_drop pulse", job_tag[job],
+                                           what));
+  endtask
+
+  task automatic fault_end_without_taps();
+    string name;
+    ctl_records_end();
+    check(packet_now.size() == 0, $sformatf("%0d words of an unfinished packet", packet_now.size()));
+`ifndef TB_TOP_NO_TAPS
+    $display("tap errors, not counted: %0d", u_taps.errors);
+`endif
+    name = {ctl_test, " ", case_name};
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED tb_top %s: %0d checks, %0d records", name, checks, records_got);
+      $finish;
+    end else begin
+      $display("TEST FAILED tb_top %s: %0d errors of %0d checks", name, errors, checks);
+      $fatal(1, "tb_top %s failed", name);
+    end
+    #10;
+  endtask
+
+  // A damaged lane read of bank 12 starts its rebuild, and a second flip hits a read of the
+  // builder while a job on banks 0 and 1 is processed. That job must match the model, the failed
+  // rebuild must clear the bank's valid flag, and a job that names the bank is then INVALID.
+  task automatic ctl_builder_parity_test();
+    int damaged = 0;
+    int running = 1;
+    int refused = 2;
+    int clean = 3;
+    int bank = FaultBuilderBank;
+    int first_header;
+    int flip;
+    logic [31:0] valid;
+    logic [31:0] data;
+    logic [31:0] after;
+    logic [1:0] response;
+    string what = "builder read";
+    if (job_count != 4) $fatal(1, "the builder parity test needs a case of four jobs");
+
+    ctl_start(7'h00);
+    ctl_play_job();
+    ctl_play_job();
+    axil_read(AddrPermValid, valid, response);
+    check(valid[bank] && valid[0] && valid[1], $sformatf(
+          "PERM_VALID %h before the first job, banks 0, 1 and %0d expected valid", valid, bank));
+
+    // the lane's damaged read starts the rebuild
+    ctl_expect_parity(damaged);
+    first_header = ctl_header_tag.size();
+    ctl_rebuild_arm(damaged, bank, 41, 1'b1);
+    ctl_send_ahead(damaged, running);
+    ctl_wait_flip(damaged);
+    ctl_rebuild_seen(bank, what);
+    ctl_wait_record(damaged);
+    ctl_rebuild_flip_check(damaged, bank, 1'b1, first_header);
+
+    // only the builder reads the bank now
+    ctl_wait_processing(running);
+    ctl_status(data);
+    check(data[CtlStatusRebuild] === 1'b1 && int'(data[CtlStatusBank+:4]) == bank, $sformatf(
+          "%s: STATUS %h when job tag %02x is processed, the rebuild of bank %0d expected", what,
+          data, job_tag[running], bank));
+    ctl_flip_cycle = -1;
+    pfd_ram_flip_pkg::arm($sformatf("u_ilv.u_perm.g_bank[%0d].", bank), 0, 1'b0);
+    ctl_wait_flip(running);
+    flip = ctl_parity_failure();
+    if (pfd_ram_flip_pkg::done) ctl_show_flip();
+    pfd_ram_flip_pkg::disarm();
+    check(pfd_ram_flip_pkg::done && fault_bank_of(pfd_ram_flip_pkg::flipped_path) == bank, $sformatf(
+          "%s: the flip hit %s, bank %0d expected", what, pfd_ram_flip_pkg::flipped_path, bank));
+`ifndef TB_TOP_NO_TAPS
+    check(u_taps.current_tag == job_tag[running] && records_got <= running, $sformatf(
+          "%s: job tag %02x is not processed at the damaged read of cycle %0d", what,
+          job_tag[running], flip));
+`endif
+    ctl_rebuild_wait_end(bank, -1, what, after);
+
+    // no job fails, the bank is no longer valid
+    ctl_clean_record(running);
+    read_expect(AddrPermValid, valid & ~(32'd1 << bank), 32'h0000_ffff,
+                {what, ": PERM_VALID after the failed rebuild"});
+    write_expect(AddrIrqStatus, 32'h0000_007f, 4'hf, RespOkay);
+    ctl_expect_invalid(refused);
+    ctl_play_job();
+    ctl_wait_record(refused);
+    ctl_play_job();
+    ctl_send_blocks(clean, 1'b1, 1'b1);
+    ctl_clean_record(clean);
+    fault_end_without_taps();
+  endtask
+
+  // A job whose lane waits for a rebuild is aborted. It must finish its first iteration once the
+  // rebuild ends, send no packet and retire within the abort bound plus the wait.
+  task automatic ctl_abort_rebuild_test();
+    int damaged = 0;
+    int waiting = 1;
+    int clean = 2;
+    int bank = FaultWaitBank;
+    int first_header;
+    int waited;
+    int answer;
+    int retire;
+    int rebuild_wait;
+    logic [31:0] data;
+    logic [31:0] after;
+    string what = "abort during a rebuild wait";
+    if (job_count != 3) $fatal(1, "the abort rebuild test needs a case of three jobs");
+
+    ctl_start(CtlRecordIrqs);
+    ctl_play_job();
+    ctl_play_job();
+    ctl_expect_parity(damaged);
+    ctl_expect_processed_failure(waiting, PFD_ST_ABORTED, 1'b0);
+    first_header = ctl_header_tag.size();
+    ctl_watch_tag = job_tag[waiting];
+    ctl_watch_metrics = -1;
+    ctl_watch_step = -1;
+    ctl_rebuild_arm(damaged, bank, 41, 1'b1);
+    ctl_send_ahead(damaged, waiting);
+    ctl_wait_flip(damaged);
+    ctl_rebuild_seen(bank, what);
+
+    // the waiting job has its metrics and no decoder step
+    waited = 0;
+    while (ctl_watch_metrics < 0 && records_got <= waiting && waited < CtlWaitLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (CtlDetectSlack) @(negedge clk);
+    ctl_status(data);
+    check(data[CtlStatusRebuild] === 1'b1 && ctl_watch_metrics >= 0 && ctl_watch_step < 0,
+          $sformatf("%s: STATUS %h, job tag %02x last metric beat at cycle %0d, first step at %0d, the lane must wait for the rebuild",
+                    what, data, job_tag[waiting], ctl_watch_metrics, ctl_watch_step));
+    ctl_abort(9'(job_tag[waiting]));
+    answer = ctl_abort_cycle;
+    ctl_rebuild_wait_end(bank, -1, what, after);
+
+    ctl_wait_record(damaged);
+    ctl_rebuild_flip_check(damaged, bank, 1'b1, first_header);
+    ctl_wait_record(waiting);
+    ctl_check_stopped(waiting, answer, 1'b0, -1, "aborted while its lane waits");
+
+    // The rebuild end lies between the last read that showed it and the first that did not, so
+    // the wait is taken up to the later one.
+    retire = fault_retire(waiting);
+    rebuild_wait = ctl_rebuild_cleared - answer;
+    $display("MEASURE %s: job tag %02x retired +%0d after the ABORT answer, rebuild cleared +%0d, first decoder step at cycle %0d",
+             what, job_tag[waiting], retire - answer, rebuild_wait, ctl_watch_step);
+    check(retire > answer && retire - answer <= CtlAbortBound + rebuild_wait, $sformatf(
+          "%s: job tag %02x retired %0d cycles after the ABORT answer, bound %0d plus a wait of %0d",
+          what, job_tag[waiting], retire - answer, CtlAbortBound, rebuild_wait));
+    check(ctl_watch_step > ctl_rebuild_last - CtlReadSlack && retire > ctl_rebuild_last - CtlReadSlack, $sformatf(
+          "%s: job tag %02x decoded from cycle %0d and retired at %0d, the rebuild was seen until %0d",
+          what, job_tag[waiting], ctl_watch_step, retire, ctl_rebuild_last));
+    ctl_watch_tag = -1;
+    ctl_record_irq(1'b1, {"after ", what});
+
+    ctl_play_job();
+    ctl_send_blocks(clean, 1'b1, 1'b1);
+    ctl_clean_record(clean);
+    fault_end_without_taps();
+  endtask
+
+  // A bank read with a parity error during a flush: the gather of the stuck job goes on inside
+  // pfd_ilv while its beats are held from pfd_top, and a short WATCHDOG makes the expiry come in
+  // the middle of its walk. IRQ_STATUS bit 3 stays clear and the damaged direction is rebuilt.
+  task automatic ctl_flush_parity_test();
+    int stuck = 0;
+    int clean = 1;
+    int waited;
+    int expiry;
+    int failure;
+    int retire;
+    int bank;
+    logic [31:0] valid;
+    logic [31:0] after;
+    logic [1:0] response;
+    string what = "parity error during a flush";
+    if (job_count != 2) $fatal(1, "the flush parity test needs a case of two jobs");
+
+    ctl_expect_processed_failure(stuck, PFD_ST_WATCHDOG, 1'b0);
+    ctl_start(7'h49);
+    write_expect(AddrWatchdog, 32'(FlushWatchdogLimit), 4'hf, RespOkay);
+    ctl_play_job();
+    axil_read(AddrPermValid, valid, response);
+
+    // the first gather is hidden from pfd_top from its start
+    fault_gather_watch = 1'b1;
+    ctl_send_blocks(stuck, 1'b1, 1'b1);
+    waited = 0;
+    while (fault_gather_cycle < 0 && records_got <= stuck && waited < CtlWaitLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(fault_gather_cycle >= 0, $sformatf("job tag %02x: no gather started", job_tag[stuck]));
+    force u_dut.ilv_gather_valid = 1'b0;
+    force u_dut.ilv_gather_last = 1'b0;
+    $display("%0d: the gather started at cycle %0d is held", cycle, fault_gather_cycle);
+    write_expect(AddrWatchdog, 32'(FaultGatherLimit), 4'hf, RespOkay);
+
+    // the next bank read after the expiry returns a damaged word
+    fault_wait_drop(stuck, what);
+    expiry = fault_drop_cycle - 2;
+    ctl_flip_cycle = -1;
+    pfd_ram_flip_pkg::arm("u_ilv.u_perm.g_bank[", 0, 1'b0);
+    fault_release_gather();
+    waited = 0;
+    while (flush_rises == 0 && waited < FlushRiseLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+`ifndef TB_TOP_NO_TAPS
+    if (flush_rises > 0) u_taps.drop_job();
+`endif
+    ctl_wait_record(stuck);
+    pfd_ram_flip_pkg::disarm();
+    failure = ctl_parity_failure();
+    retire = fault_retire(stuck);
+    bank = fault_bank_of(pfd_ram_flip_pkg::flipped_path);
+    if (pfd_ram_flip_pkg::done) ctl_show_flip();
+    $display("MEASURE %s: expiry at cycle %0d, parity error at %0d, sch_flush from %0d, retirement at %0d",
+             what, expiry, failure, flush_rise_cycle, retire);
+    check(pfd_ram_flip_pkg::done && bank >= 0 && failure > expiry && failure < retire, $sformatf(
+          "%s: no damaged bank read between the expiry at cycle %0d and the retirement at %0d (read at %0d in %s)",
+          what, expiry, retire, failure, pfd_ram_flip_pkg::flipped_path));
+    ctl_check_stopped(stuck, expiry, 1'b0, -1, "flushed");
+    check(retire - expiry <= FlushBoundCycles, $sformatf(
+          "%s: job tag %02x retired %0d cycles after the expiry, bound %0d", what, job_tag[stuck],
+          retire - expiry, FlushBoundCycles));
+
+    // not reported, still rebuilt
+    repeat (2) @(negedge clk);
+    read_expect(AddrIrqStatus, 32'h41, 32'h0000_0049, {"IRQ_STATUS after ", what});
+    check(irq === 1'b1, $sformatf("%s: irq low with IRQ_STATUS bits 0 and 6 set", what));
+    write_expect(AddrIrqStatus, 32'h0000_007f, 4'hf, RespOkay);
+    if (bank >= 0) begin
+      ctl_rebuild_seen(bank, what);
+      ctl_rebuild_wait_end(bank, -1, what, after);
+    end
+    read_expect(AddrPermValid, valid, 32'hffff_ffff, {what, ": PERM_VALID after the rebuild"});
+    write_expect(AddrWatchdog, 32'(FlushWatchdogLimit), 4'hf, RespOkay);
+
+    // the rebuilt bank serves the next job
+    ctl_play_job();
+    ctl_send_blocks(clean, 1'b1, 1'b1);
+    ctl_clean_record(clean);
+    repeat (2) @(negedge clk);
+    read_expect(AddrIrqStatus, 32'h01, 32'h0000_0049, {"IRQ_STATUS after the job behind the ", what});
+    write_expect(AddrIrqStatus, 32'h0000_007f, 4'hf, RespOkay);
+    check(flush_rises == 1, $sformatf("%0d runs of sch_flush, one expected", flush_rises));
+    ctl_records_end();
+  endtask
+
+  // WATCHDOG written twice during a flush that waits for a held packet: a small limit must not
+  // expire again and zero must not stop the flush
+  task automatic ctl_flush_write_test();
+    int first = 0;
+    int next = 1;
+    int stalled_at;
+    int answer;
+    int retire;
+    int flight_end;
+    int waited;
+    string what = "WATCHDOG written during the flush";
+    if (job_count != 2) $fatal(1, "the flush write test needs a case of two jobs");
+
+    ctl_expect_processed_failure(first, PFD_ST_WATCHDOG, 1'b1);
+    ctl_start(CtlRecordIrqs);
+    write_expect(AddrWatchdog, 32'(CtlProcessingLimit), 4'hf, RespOkay);
+    ctl_play_job();
+    force m_axis_bits_tready = 1'b0;
+    ctl_send_blocks(first, 1'b1, 1'b1);
+    waited = 0;
+    while (ctl_headers_of(first) == 0 && waited < CtlWaitLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    stalled_at = cycle;
+    watch_start(CtlProcessingLimit);
+    fault_wait_drop(first, what);
+    $display("%0d: expiry seen at cycle %0d, sch_dec_drop at %0d", cycle, watch_expiry_cycle(),
+             fault_drop_cycle);
+
+    // a limit far below the time the packet stays held, then zero
+    write_expect(AddrWatchdog, 32'(FaultGatherLimit), 4'hf, RespOkay);
+    answer = axil_write_answer;
+    repeat (FaultFlushHold) @(negedge clk);
+    check(answer > fault_drop_cycle && fault_retire(first) < 0 && records_got == first &&
+          flush_rises == 0 && fault_drops == 1, $sformatf(
+          "%s: WATCHDOG %0d answered at cycle %0d, then retirement at %0d, %0d records, %0d runs of sch_flush and %0d drops with the packet held",
+          what, FaultGatherLimit, answer, fault_retire(first), records_got, flush_rises, fault_drops));
+    write_expect(AddrWatchdog, 32'd0, 4'hf, RespOkay);
+    repeat (FaultFlushHold) @(negedge clk);
+    read_expect(AddrWatchdog, 32'd0, 32'hffff_ffff, {"WATCHDOG after ", what});
+    check(fault_retire(first) < 0 && records_got == first, $sformatf(
+          "%s: job tag %02x retired at cycle %0d with its packet held", what, job_tag[first],
+          fault_retire(first)));
+    read_expect(AddrStatus, 32'h0000_0101, 32'h0000_031f, {"STATUS with the packet held after ", what});
+
+    // the flush goes on once the packet has left
+    release m_axis_bits_tready;
+    ctl_wait_record(first);
+    ctl_check_stopped(first, watch_expiry_cycle(), 1'b0, -1, "flushed");
+    retire = fault_retire(first);
+    flight_end = job_last_bits[first] > fault_drop_cycle ? job_last_bits[first] : fault_drop_cycle;
+    $display("MEASURE %s: last packet word at cycle %0d, sch_flush from %0d, retirement +%0d",
+             what, job_last_bits[first], flush_rise_cycle, retire - flight_end);
+    check(job_packets_got[first] == 1 && retire > flight_end &&
+          retire - flight_end <= FlushBoundCycles, $sformatf(
+          "%s: %0d packets, retirement %0d cycles after the last packet word, bound %0d", what,
+          job_packets_got[first], retire - flight_end, FlushBoundCycles));
+    check(flush_rises == 1 && flush_rise_cycle > job_last_bits[first] && flush_rise_cycle < retire &&
+          fault_drops == 1, $sformatf(
+          "%s: %0d runs of sch_flush, from cycle %0d, %0d drops, expected one run between the last packet word at %0d and the retirement at %0d",
+          what, flush_rises, flush_rise_cycle, fault_drops, job_last_bits[first], retire));
+    ctl_record_irq(1'b1, {"after ", what});
+
+    ctl_play_job();
+    ctl_send_blocks(next, 1'b1, 1'b1);
+    ctl_clean_record(next);
+    ctl_record_irq(1'b0, {"after the job behind ", what});
+    ctl_records_end();
+  endtask
+
+  // A job flushed in the middle of its second pass: a WATCHDOG of one cycle, written while the
+  // pass runs, expires at the first cycle without a pass position. The pivot field counts the
+  // model's clamps of the positions solved up to the expiry, and CNT_CRC_FAIL adds nothing for it.
+  task automatic ctl_flush_pivots_test();
+    int stuck = 0;
+    int clean = 1;
+    int waited;
+    int expiry;
+    int partial = 0;
+    int solved = 0;
+    int clean_fails;
+    logic [2:0] clamps[PFD_N];
+    logic [31:0] word1;
+    logic [31:0] word2 = 32'd0;
+    logic [7:0] users = 8'(job_users[stuck]);
+    string what = "flush in the middle of a pass";
+    if (job_count != 2) $fatal(1, "the flush pivots test needs a case of two jobs");
+    $readmemh($sformatf("%s/taps/job%02x/iter%0d/clamps.hex", vector_dir, job_tag[stuck] % 256,
+                        FaultFlushPass), clamps);
+
+    ctl_expect_processed_failure(stuck, PFD_ST_WATCHDOG, 1'b0);
+    ctl_start(CtlRecordIrqs);
+    write_expect(AddrWatchdog, 32'(FlushWatchdogLimit), 4'hf, RespOkay);
+    ctl_play_job();
+`ifndef TB_TOP_NO_TAPS
+    check(u_taps.job_iteration_users[stuck][FaultFlushPass] == users, $sformatf(
+          "job tag %02x: users %02x in iteration %0d of the model, all of %02x expected",
+          job_tag[stuck], u_taps.job_iteration_users[stuck][FaultFlushPass], FaultFlushPass, users));
+`endif
+
+    // the limit drops to one cycle halfway through the pass
+    fault_pass_watch = FaultFlushPass;
+    ctl_send_blocks(stuck, 1'b1, 1'b1);
+    waited = 0;
+    while (fault_solved_count < PFD_N / 2 && records_got <= stuck && waited < CtlWaitLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    write_expect(AddrWatchdog, 32'd1, 4'hf, RespOkay);
+    fault_wait_drop(stuck, what);
+    expiry = fault_drop_cycle - 2;
+
+    // the expected record, from the positions solved up to the expiry
+    for (int position = 0; position < PFD_N; position++) begin
+      if (fault_solved[position] && fault_solved_cycle[position] <= expiry) begin
+        partial += int'(clamps[position]);
+        solved++;
+      end
+    end
+    for (int user = 0; user < 8; user++) begin
+      if (users[user]) word2[4*user+:4] = 4'd1;
+    end
+    word1 = 32'(partial) << 16 | 32'(users);
+    status_expected[PFD_STATUS_BEATS*stuck+1] = word1;
+    status_expected[PFD_STATUS_BEATS*stuck+2] = word2;
+    status_mask[PFD_STATUS_BEATS*stuck+1] = 32'hffff_ffff;
+    status_mask[PFD_STATUS_BEATS*stuck+2] = 32'hffff_ffff;
+    $display("MEASURE %s: %0d positions of pass %0d solved up to the expiry at cycle %0d (WATCHDOG answered at %0d), %0d clamps in the model",
+             what, solved, FaultFlushPass, expiry, axil_write_answer, partial);
+    check(solved >= PFD_N / 2 && solved < PFD_N && expiry >= axil_write_answer, $sformatf(
+          "%s: %0d positions solved up to the expiry at cycle %0d, a pass cut short expected",
+          what, solved, expiry));
+    waited = 0;
+    while (flush_rises == 0 && waited < FlushRiseLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+`ifndef TB_TOP_NO_TAPS
+    if (flush_rises > 0) u_taps.drop_job();
+`endif
+    ctl_wait_record(stuck);
+    ctl_check_stopped(stuck, expiry, 1'b0, -1, "flushed");
+    read_expect(AddrCntCrcFail, 32'd0, 32'hffff_ffff, {"CNT_CRC_FAIL after ", what});
+    read_expect(AddrCntPivot, 32'(partial), 32'hffff_ffff, {"CNT_PIVOT after ", what});
+    ctl_record_irq(1'b1, {"after ", what});
+    write_expect(AddrWatchdog, 32'(FlushWatchdogLimit), 4'hf, RespOkay);
+
+    // the next job adds its own
+    ctl_play_job();
+    ctl_send_blocks(clean, 1'b1, 1'b1);
+    ctl_clean_record(clean);
+    clean_fails = 0;
+    for (int user = 0; user < 8; user++) begin
+      if (job_users[clean][user] && !status_expected[PFD_STATUS_BEATS*clean+1][8+user]) clean_fails++;
+    end
+    read_expect(AddrCntCrcFail, 32'(clean_fails), 32'hffff_ffff,
+                {"CNT_CRC_FAIL after the job behind the ", what});
+    read_expect(AddrCntPivot, 32'(partial) + (status_expected[PFD_STATUS_BEATS*clean+1] >> 16),
+                32'hffff_ffff, {"CNT_PIVOT after the job behind the ", what});
+    check(flush_rises == 1, $sformatf("%0d runs of sch_flush, one expected", flush_rises));
+    ctl_records_end();
+  endtask
