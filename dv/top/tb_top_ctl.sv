@@ -2618,13 +2618,15 @@
       "flush-forward", "flush-decoder", "flush-inverse", "flush-gather", "flush-abort",
           "flush-push":
       ctl_flush_test(ctl_test.substr(6, ctl_test.len() - 1));
-      "abort-start-beats": ctl_abort_start_test();
-      "perm-rebuild-wait": ctl_perm_rebuild_wait_test();
       "builder-parity": ctl_builder_parity_test();
       "abort-rebuild-wait": ctl_abort_rebuild_test();
       "flush-parity": ctl_flush_parity_test();
       "flush-write": ctl_flush_write_test();
       "flush-pivots": ctl_flush_pivots_test();
+      "chained-rebuilds": ctl_chained_rebuilds_test();
+      "expiry-retire": ctl_expiry_retire_test();
+      "abort-start-beats": ctl_abort_start_test();
+      "perm-rebuild-wait": ctl_perm_rebuild_wait_test();
       default: $fatal(1, "no test %s", ctl_test);
     endcase
     check(packet_now.size() == 0, $sformatf("%0d words of an unfinished packet", packet_now.size()));

@@ -1,12 +1,11 @@
   // faults that meet a build, a rebuild wait or a flush, run with +ctl_test=NAME
 
   localparam int FaultGatherLimit = 64;
-  localparam int FaultLateLimit = 64;
   localparam int FaultFlushHold = 2000;
   localparam int FaultFlushPass = 2;
   localparam int FaultBuilderBank = 12;
   localparam int FaultWaitBank = 9;
-  localparam int FaultBankWords = 128;
+  localparam int FaultChainLimit = 1200 + 3 * 4356;
 
   // sch_dec_drop pulses, the first gather start and the positions solved in one pass
   int fault_drops = 0;
@@ -489,5 +488,152 @@
     read_expect(AddrCntPivot, 32'(partial) + (status_expected[PFD_STATUS_BEATS*clean+1] >> 16),
                 32'hffff_ffff, {"CNT_PIVOT after the job behind the ", what});
     check(flush_rises == 1, $sformatf("%0d runs of sch_flush, one expected", flush_rises));
+    ctl_records_end();
+  endtask
+
+  // the longest time without progress while the watched job is processed
+  int fault_pause_tag = -1;
+  int fault_pause_longest = 0;
+
+`ifndef TB_TOP_NO_TAPS
+  always @(negedge clk) begin
+    if (rst_n && fault_pause_tag >= 0 && u_taps.current_tag == fault_pause_tag && progress_last >= 0 &&
+        cycle - progress_last > fault_pause_longest) begin
+      fault_pause_longest = cycle - progress_last;
+    end
+  end
+`endif
+
+  // Words of the inverse directions of banks 3, 5 and 9 are damaged before a job that reads all
+  // three, so their rebuilds run one after the other, lowest bank first. The job behind it names
+  // bank 9 and waits for all three with WATCHDOG at 1,200 cycles plus three build times, which
+  // must not expire.
+  task automatic ctl_chained_rebuilds_test();
+    int damaged = 0;
+    int waiting = 1;
+    int clean = 2;
+    int banks[$];
+    int start;
+    logic [31:0] data;
+    string what = "three rebuilds in a row";
+    if (job_count != 3) $fatal(1, "the chained rebuilds test needs a case of three jobs");
+
+    ctl_start(7'h00);
+    write_expect(AddrWatchdog, 32'(FaultChainLimit), 4'hf, RespOkay);
+    ctl_play_job();
+    ctl_play_job();
+    ctl_expect_parity(damaged);
+    u_dut.u_ilv.u_perm.g_bank[3].u_bank.u_ram.g_macros.g_row[0].g_col[0].g_macro.u_macro.mem[133][0] =
+        ~u_dut.u_ilv.u_perm.g_bank[3].u_bank.u_ram.g_macros.g_row[0].g_col[0].g_macro.u_macro.mem[133][0];
+    u_dut.u_ilv.u_perm.g_bank[5].u_bank.u_ram.g_macros.g_row[0].g_col[0].g_macro.u_macro.mem[133][0] =
+        ~u_dut.u_ilv.u_perm.g_bank[5].u_bank.u_ram.g_macros.g_row[0].g_col[0].g_macro.u_macro.mem[133][0];
+    u_dut.u_ilv.u_perm.g_bank[9].u_bank.u_ram.g_macros.g_row[0].g_col[0].g_macro.u_macro.mem[133][0] =
+        ~u_dut.u_ilv.u_perm.g_bank[9].u_bank.u_ram.g_macros.g_row[0].g_col[0].g_macro.u_macro.mem[133][0];
+    $display("%0d: bit 0 of word 133 flipped in banks 3, 5 and 9", cycle);
+    fault_pause_tag = job_tag[waiting];
+    ctl_send_ahead(damaged, waiting);
+    ctl_wait_record(damaged);
+    check(ctl_late_packets(damaged, 0, -1) == 0, $sformatf(
+          "PARITY job tag %02x: a packet, its first users found their banks damaged", job_tag[damaged]));
+
+    // the rebuilds in STATUS, in bank order
+    start = cycle;
+    do begin
+      ctl_status(data);
+      if (data[CtlStatusRebuild] === 1'b1 &&
+          (banks.size() == 0 || banks[banks.size()-1] != int'(data[CtlStatusBank+:4]))) begin
+        banks.push_back(int'(data[CtlStatusBank+:4]));
+        $display("%0d: %s: STATUS %h shows the rebuild of bank %0d", cycle, what, data,
+                 data[CtlStatusBank+:4]);
+      end
+    end while (!(banks.size() > 0 && banks[banks.size()-1] == 9 && data[CtlStatusRebuild] === 1'b0) &&
+               cycle - start < 4 * CtlBitBuild);
+    check(banks.size() == 3 && banks[0] == 3 && banks[1] == 5 && banks[2] == 9, $sformatf(
+          "%s: rebuilds of banks %p seen, 3, 5 and 9 in this order expected", what, banks));
+
+    // the job behind waits for all of them and is not flushed
+    ctl_clean_record(waiting);
+    fault_pause_tag = -1;
+    $display("MEASURE %s: job tag %02x went %0d cycles without progress, WATCHDOG %0d", what,
+             job_tag[waiting], fault_pause_longest, FaultChainLimit);
+`ifndef TB_TOP_NO_TAPS
+    check(fault_pause_longest > CtlProcessingLimit && fault_pause_longest < FaultChainLimit, $sformatf(
+          "%s: job tag %02x went %0d cycles without progress, more than %0d and less than %0d expected",
+          what, job_tag[waiting], fault_pause_longest, CtlProcessingLimit, FaultChainLimit));
+`endif
+    check(flush_rises == 0 && fault_drops == 1, $sformatf(
+          "%s: %0d runs of sch_flush and %0d drops, only the damaged job's drop expected", what,
+          flush_rises, fault_drops));
+    read_expect(AddrPermValid, 32'(1 << 3 | 1 << 5 | 1 << 9), 32'(1 << 3 | 1 << 5 | 1 << 9),
+                {what, ": PERM_VALID after the rebuilds"});
+
+    ctl_play_job();
+    ctl_send_blocks(clean, 1'b1, 1'b1);
+    ctl_clean_record(clean);
+    fault_end_without_taps();
+  endtask
+
+  // WATCHDOG of 1 to 6 cycles written while a job's only packet leaves without backpressure, so
+  // the expiry comes that many cycles after its last word, around the retirement. The job keeps
+  // its own code with no flush only when the expiry is within 4 cycles of that retirement, and is
+  // otherwise flushed with the fields of the decisions it made.
+  task automatic ctl_expiry_retire_test();
+    int sweep = job_count - 1;
+    int limit;
+    int word;
+    int own;
+    int code;
+    int flushes;
+    int waited;
+    int expiry;
+    int retire;
+    string what = "expiry at the retirement";
+    if (job_count < 2) $fatal(1, "the expiry sweep needs at least two jobs");
+
+    ctl_start(7'h00);
+    for (int job = 0; job < sweep; job++) begin
+      limit = job + 1;
+      word = PFD_STATUS_BEATS * job;
+      own = int'(status_expected[word][11:8]);
+      status_mask[word] = status_mask[word] & ~32'h0000_0f00;
+      write_expect(AddrWatchdog, 32'd0, 4'hf, RespOkay);
+      ctl_play_job();
+      ctl_send_blocks(job, 1'b1, 1'b1);
+      waited = 0;
+      while (ctl_headers_of(job) == 0 && records_got <= job && waited < CtlWaitLimit) begin
+        @(negedge clk);
+        waited++;
+      end
+      force m_axis_bits_tready = 1'b1;
+      write_expect(AddrWatchdog, 32'(limit), 4'hf, RespOkay);
+      check(job_last_bits[job] < 0 && records_got == job, $sformatf(
+            "%s: WATCHDOG %0d answered at cycle %0d, after the packet of job tag %02x had left",
+            what, limit, axil_write_answer, job_tag[job]));
+      flushes = flush_rises;
+      ctl_wait_record(job);
+      release m_axis_bits_tready;
+
+      // the last packet word is the last progress
+      code = int'(record_words[job][0][11:8]);
+      expiry = job_last_bits[job] + limit;
+      retire = fault_retire(job);
+      $display("MEASURE %s: WATCHDOG %0d, job tag %02x status %0d, last packet word at cycle %0d, expiry at %0d, retirement %0d after it",
+               what, limit, job_tag[job], code, job_last_bits[job], expiry, retire - expiry);
+      if (code == own) begin
+        check(flush_rises == flushes && retire - expiry <= 4, $sformatf(
+              "%s: job tag %02x kept status %0d with %0d runs of sch_flush, retiring %0d cycles after the expiry",
+              what, job_tag[job], code, flush_rises - flushes, retire - expiry));
+      end else begin
+        check(code == PFD_ST_WATCHDOG && flush_rises == flushes + 1 && retire >= expiry &&
+              retire - expiry <= FlushBoundCycles, $sformatf(
+              "%s: job tag %02x status %0d with %0d runs of sch_flush, retiring %0d cycles after the expiry, its own status %0d or WATCHDOG within %0d expected",
+              what, job_tag[job], code, flush_rises - flushes, retire - expiry, own, FlushBoundCycles));
+      end
+    end
+
+    write_expect(AddrWatchdog, 32'd0, 4'hf, RespOkay);
+    ctl_play_job();
+    ctl_send_blocks(sweep, 1'b1, 1'b1);
+    ctl_clean_record(sweep);
     ctl_records_end();
   endtask

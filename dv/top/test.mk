@@ -50,13 +50,15 @@ TOP_TESTS := eight-users:top_eight_users_cap1 \
 	flush-gather:top_flush \
 	flush-abort:top_flush_abort \
 	flush-push:top_flush \
-	abort-start-beats:top_abort_start_beats \
-	perm-rebuild-wait:top_perm_rebuild_wait \
 	builder-parity:top_builder_parity \
 	abort-rebuild-wait:top_abort_rebuild_wait \
 	flush-parity:top_flush_parity \
 	flush-write:top_flush_write \
-	flush-pivots:top_flush_pivots
+	flush-pivots:top_flush_pivots \
+	chained-rebuilds:top_chained_rebuilds \
+	expiry-retire:top_expiry_retire \
+	abort-start-beats:top_abort_start_beats \
+	perm-rebuild-wait:top_perm_rebuild_wait
 
 # extra testbench arguments per test; the targets are the requirements' cycle counts
 TOP_ARGS_unqueued-block := +unqueued_block
@@ -93,13 +95,15 @@ TOP_ARGS_flush-inverse := +ctl_test=flush-inverse +max_cycles=600000
 TOP_ARGS_flush-gather := +ctl_test=flush-gather +max_cycles=600000
 TOP_ARGS_flush-abort := +ctl_test=flush-abort +max_cycles=600000
 TOP_ARGS_flush-push := +ctl_test=flush-push +max_cycles=600000
-TOP_ARGS_abort-start-beats := +ctl_test=abort-start-beats +max_cycles=1500000
-TOP_ARGS_perm-rebuild-wait := +ctl_test=perm-rebuild-wait +max_cycles=3000000 +status_target=70000
 TOP_ARGS_builder-parity := +ctl_test=builder-parity +max_cycles=2000000
 TOP_ARGS_abort-rebuild-wait := +ctl_test=abort-rebuild-wait +max_cycles=2000000
 TOP_ARGS_flush-parity := +ctl_test=flush-parity +max_cycles=600000
 TOP_ARGS_flush-write := +ctl_test=flush-write +max_cycles=600000
 TOP_ARGS_flush-pivots := +ctl_test=flush-pivots +max_cycles=600000
+TOP_ARGS_chained-rebuilds := +ctl_test=chained-rebuilds +max_cycles=2000000
+TOP_ARGS_expiry-retire := +ctl_test=expiry-retire +max_cycles=1000000
+TOP_ARGS_abort-start-beats := +ctl_test=abort-start-beats +max_cycles=1500000
+TOP_ARGS_perm-rebuild-wait := +ctl_test=perm-rebuild-wait +max_cycles=3000000 +status_target=70000
 
 TOP_NAMES := $(foreach t,$(TOP_TESTS),$(word 1,$(subst :, ,$(t))))
 TESTS += $(foreach n,$(TOP_NAMES),top-$(n)-sim top-$(n)-verilator)
