@@ -17,7 +17,6 @@
   bit fault_solved[PFD_N];
   int fault_solved_cycle[PFD_N];
   int fault_solved_count = 0;
-  int fault_solved_last = -1;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -34,7 +33,6 @@
           if (!fault_solved[u_dut.slv_out_pos]) fault_solved_count++;
           fault_solved[u_dut.slv_out_pos] = 1'b1;
           fault_solved_cycle[u_dut.slv_out_pos] = cycle;
-          fault_solved_last = cycle;
         end
       end
     end
