@@ -109,19 +109,19 @@ AW-7    low      An abort a few cycles after the last input     An Ordering row 
                  internal timing.
 AW-8    low      Abort-all with an INVALID job taken in the     An abort does not affect an INVALID job, also top-abort-sim
                  same cycle retires it ABORTED.                 in its take cycle.
-AW-9    low      A job aborted while its lanes wait for a bank  The bound adds any wait for a bank build or   not covered by a test
+AW-9    low      A job aborted while its lanes wait for a bank  The bound adds any wait for a bank build or   top-abort-rebuild-wait-sim
                  rebuild retires later than the stated 12,000   rebuild.
                  cycles.
 AW-10   low      A limit written while its counter runs, or a   Expiry at equality, restart on a change of    top-watchdog-sim
                  zero limit, had no stated outcome.             the limit, counter held at zero while the
                                                                 limit is zero.
-AW-11   low      A parity error in a builder read of a bank     A builder read with a parity error acts       not covered by a test
+AW-11   low      A parity error in a builder read of a bank     A builder read with a parity error acts       top-builder-parity-sim
                  that the processing job does not use fails     through the bank's damage flags alone and
                  that job with PARITY.                          fails no job.
 FL-1    high     With WATCHDOG at 8,192 a receiver that holds   The specification states that a stall of      top-watchdog-sim (stall
-                 m_axis_bits for 8,192 cycles, or a job that    m_axis_bits is no progress, and that WATCHDOG of m_axis_bits); chained
-                 waits behind three bank builds in a row, is    must exceed 1,200 cycles plus 4,356 for each  builds not covered by a
-                 flushed and its packets are dropped.           build that can run ahead, plus the longest    test
+                 m_axis_bits for 8,192 cycles, or a job that    m_axis_bits is no progress, and that WATCHDOG of m_axis_bits),
+                 waits behind three bank builds in a row, is    must exceed 1,200 cycles plus 4,356 for each  top-chained-rebuilds-sim
+                 flushed and its packets are dropped.           build that can run ahead, plus the longest    (chained builds)
                                                                 stall of m_axis_bits.
 FL-2    medium   A job stuck late in its last iteration with    The next job's wait counts in its word 3, and top-flush-forward-sim,
                  WATCHDOG at 12,000 retires so late that the    the specification states when it stays within top-flush-decoder-sim,
@@ -130,14 +130,14 @@ FL-2    medium   A job stuck late in its last iteration with    The next job's w
 FL-3    medium   A control upset in the bit packer keeps        Not fixed. The specification and the known    not covered by a test
                  dec_bits_idle low, and the flush waits for it  issues state that a stuck packer is not
                  forever.                                       recovered without a reset.
-FL-4    medium   An expiry in the last cycles before a normal   An expiry within 4 cycles of the retirement   not covered by a test
+FL-4    medium   An expiry in the last cycles before a normal   An expiry within 4 cycles of the retirement   top-expiry-retire-sim
                  retirement gives OK one cycle and WATCHDOG the that the job would have had may leave its own
                  cycle before, which the specification did not  code.
                  say.
-FL-5    medium   An expiry in the middle of a pass leaves a     The specification states the partial count    not covered by a test
+FL-5    medium   An expiry in the middle of a pass leaves a     The specification states the partial count    top-flush-pivots-sim
                  partial pivot count, and CNT_CRC_FAIL skips    and that CNT_CRC_FAIL adds only jobs that
                  the users of a failed job.                     retire OK or CRC.
-FL-6    medium   A parity error in a bank read during a flush   The specification states that parity errors   not covered by a test
+FL-6    medium   A parity error in a bank read during a flush   The specification states that parity errors   top-flush-parity-sim
                  is masked from IRQ_STATUS bit 3.               during a flush are not reported, while a
                                                                 damaged bank direction is still rebuilt.
 FL-7    medium   An aborted job that is stuck never meets the   The abort bound adds the watchdog's recovery, top-flush-abort-sim
@@ -149,10 +149,8 @@ FL-8    low      Several registered copies of sch_flush per     The rule allows 
                  contradict the rule of one register and reset  the flush.                                    cases)
                  values while the copy is high.
 FL-9    low      The extent of a flush, a second expiry and a   A flush lasts from the expiry to the          top-flush-abort-sim,
-                 WATCHDOG write during it had no stated         retirement, does not expire again, and a      top-flush-push-sim; a
-                 outcome.                                       WATCHDOG write does not stop it.              WATCHDOG write during a
-                                                                                                              flush is not covered by a
-                                                                                                              test
+                 WATCHDOG write during it had no stated         retirement, does not expire again, and a      top-flush-push-sim,
+                 outcome.                                       WATCHDOG write does not stop it.              top-flush-write-sim
 FL-10   low      The retirement bound after the last packet     dec_bits_idle rises in the cycle after the    top-watchdog-sim
                  word rests on an unstated latency of           last word is taken.
                  dec_bits_idle.
