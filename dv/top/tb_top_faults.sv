@@ -1,5 +1,34 @@
   // faults that meet a build, a rebuild wait or a flush, run with +ctl_test=NAME
 
+`ifdef TB_TOP_NO_TAPS
+  task automatic ctl_builder_parity_test();
+    $fatal(1, "the fault tests watch and hold nets inside pfd_top, so they need the unit hierarchy");
+  endtask
+
+  task automatic ctl_abort_rebuild_test();
+    $fatal(1, "the fault tests watch and hold nets inside pfd_top, so they need the unit hierarchy");
+  endtask
+
+  task automatic ctl_flush_parity_test();
+    $fatal(1, "the fault tests watch and hold nets inside pfd_top, so they need the unit hierarchy");
+  endtask
+
+  task automatic ctl_flush_write_test();
+    $fatal(1, "the fault tests watch and hold nets inside pfd_top, so they need the unit hierarchy");
+  endtask
+
+  task automatic ctl_flush_pivots_test();
+    $fatal(1, "the fault tests watch and hold nets inside pfd_top, so they need the unit hierarchy");
+  endtask
+
+  task automatic ctl_chained_rebuilds_test();
+    $fatal(1, "the fault tests watch and hold nets inside pfd_top, so they need the unit hierarchy");
+  endtask
+
+  task automatic ctl_expiry_retire_test();
+    $fatal(1, "the fault tests watch and hold nets inside pfd_top, so they need the unit hierarchy");
+  endtask
+`else
   localparam int FaultGatherLimit = 64;
   localparam int FaultFlushHold = 2000;
   localparam int FaultFlushPass = 2;
@@ -39,11 +68,7 @@
   end
 
   function automatic int fault_retire(input int job);
-`ifndef TB_TOP_NO_TAPS
     return job_retire_cycle[job];
-`else
-    return status_first_valid[job];
-`endif
   endfunction
 
   function automatic int fault_bank_of(input string path);
@@ -79,9 +104,7 @@
     string name;
     ctl_records_end();
     check(packet_now.size() == 0, $sformatf("%0d words of an unfinished packet", packet_now.size()));
-`ifndef TB_TOP_NO_TAPS
     $display("tap errors, not counted: %0d", u_taps.errors);
-`endif
     name = {ctl_test, " ", case_name};
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED tb_top %s: %0d checks, %0d records", name, checks, records_got);
@@ -142,11 +165,9 @@
     pfd_ram_flip_pkg::disarm();
     check(pfd_ram_flip_pkg::done && fault_bank_of(pfd_ram_flip_pkg::flipped_path) == bank, $sformatf(
           "%s: the flip hit %s, bank %0d expected", what, pfd_ram_flip_pkg::flipped_path, bank));
-`ifndef TB_TOP_NO_TAPS
     check(u_taps.current_tag == job_tag[running] && records_got <= running, $sformatf(
           "%s: job tag %02x is not processed at the damaged read of cycle %0d", what,
           job_tag[running], flip));
-`endif
     ctl_rebuild_wait_end(bank, -1, what, after);
 
     // no job fails, the bank is no longer valid
@@ -283,9 +304,7 @@
       @(negedge clk);
       waited++;
     end
-`ifndef TB_TOP_NO_TAPS
     if (flush_rises > 0) u_taps.drop_job();
-`endif
     ctl_wait_record(stuck);
     pfd_ram_flip_pkg::disarm();
     failure = ctl_parity_failure();
@@ -420,11 +439,9 @@
     ctl_start(CtlRecordIrqs);
     write_expect(AddrWatchdog, 32'(FlushWatchdogLimit), 4'hf, RespOkay);
     ctl_play_job();
-`ifndef TB_TOP_NO_TAPS
     check(u_taps.job_iteration_users[stuck][FaultFlushPass] == users, $sformatf(
           "job tag %02x: users %02x in iteration %0d of the model, all of %02x expected",
           job_tag[stuck], u_taps.job_iteration_users[stuck][FaultFlushPass], FaultFlushPass, users));
-`endif
 
     // the limit drops to one cycle halfway through the pass
     fault_pass_watch = FaultFlushPass;
@@ -463,9 +480,7 @@
       @(negedge clk);
       waited++;
     end
-`ifndef TB_TOP_NO_TAPS
     if (flush_rises > 0) u_taps.drop_job();
-`endif
     ctl_wait_record(stuck);
     ctl_check_stopped(stuck, expiry, 1'b0, -1, "flushed");
     read_expect(AddrCntCrcFail, 32'd0, 32'hffff_ffff, {"CNT_CRC_FAIL after ", what});
@@ -493,14 +508,12 @@
   int fault_pause_tag = -1;
   int fault_pause_longest = 0;
 
-`ifndef TB_TOP_NO_TAPS
   always @(negedge clk) begin
     if (rst_n && fault_pause_tag >= 0 && u_taps.current_tag == fault_pause_tag && progress_last >= 0 &&
         cycle - progress_last > fault_pause_longest) begin
       fault_pause_longest = cycle - progress_last;
     end
   end
-`endif
 
   // Words of the inverse directions of banks 3, 5 and 9 are damaged before a job that reads all
   // three, so their rebuilds run one after the other, lowest bank first. The job behind it names
@@ -554,11 +567,9 @@
     fault_pause_tag = -1;
     $display("MEASURE %s: job tag %02x went %0d cycles without progress, WATCHDOG %0d", what,
              job_tag[waiting], fault_pause_longest, FaultChainLimit);
-`ifndef TB_TOP_NO_TAPS
     check(fault_pause_longest > CtlProcessingLimit && fault_pause_longest < FaultChainLimit, $sformatf(
           "%s: job tag %02x went %0d cycles without progress, more than %0d and less than %0d expected",
           what, job_tag[waiting], fault_pause_longest, CtlProcessingLimit, FaultChainLimit));
-`endif
     check(flush_rises == 0 && fault_drops == 1, $sformatf(
           "%s: %0d runs of sch_flush and %0d drops, only the damaged job's drop expected", what,
           flush_rises, fault_drops));
@@ -635,3 +646,4 @@
     ctl_clean_record(sweep);
     ctl_records_end();
   endtask
+`endif
