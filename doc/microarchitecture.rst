@@ -1062,8 +1062,8 @@ F + 10     ``proc_clear`` low, the next job may begin
 
 A job whose own finish falls in the first cycles after ``E`` retires with its own code and no
 flush, as the interface allows. The ``sch_dec_drop`` of ``E + 2`` can still pulse then, and it
-finds no packet to drop, because the job has released all of its packets and the next job releases
-none before its first pass.
+finds no packet to drop, because the job finishes only while ``dec_bits_idle`` shows none of its
+packets pending or in flight, and the next job releases none before its first pass.
 
 With ``dec_bits_idle`` high throughout, ``F`` is ``E + 6`` and the job retires at ``E + 15``. The
 units' registered copies of ``sch_flush`` are high from ``F + 1`` to ``F + 8``, so a late ``perr``
