@@ -1,7 +1,8 @@
 Microarchitecture
 =================
 
-The block is eight units under ``pfd_top``, which instantiates them and nothing else. Every unit
+The block is eight units under ``pfd_top``, which instantiates them and the reset synchronizer
+and nothing else. Every unit
 runs on ``clk`` and the synchronized reset, which it registers locally (``pfd_rst_local``, two
 stages in every unit) before its logic. Shared leaf modules (RAM wrappers with parity, the reset
 synchronizer and local release, FIFOs and skid buffers) are under ``rtl/common``. Constants and bus layouts
