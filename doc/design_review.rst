@@ -6,8 +6,9 @@ through it. A second review of the plan added the cases R-1 to R-5, and a review
 banks in one wide macro per bank added PB-1 to PB-4, a review of the abort and watchdog
 specification added AW-1 to AW-11, a review of the flush after a processing watchdog expiry
 added FL-1 to FL-11, and a review of the commit interlock of the permutation banks added PI-1.
-RS-1 comes from a layout of ``pfd_sch`` rather than from a review. Each row gives the failing case,
-its severity, the fix now in the specification, and the test or run that covers it.
+RS-1 comes from a layout of ``pfd_sch`` rather than from a review, and a review of the local reset
+release and the commit interlock added RV-1 to RV-3. Each row gives the failing case, its severity,
+the fix now in the specification, and the test or run that covers it.
 A test named as planned has not been written yet.
 
 ======= ======== ============================================== ============================================= =========================
@@ -169,4 +170,7 @@ RS-1    high     One run of the layout of pfd_sch misses hold   Each unit regist
                  asynchronous reset of about 208,000 flops in   edge after the release.                       every top-level test;
                  the eight units through one net.                                                             pfd_sch has not been laid
                                                                                                               out again
+RV-1    low      The microarchitecture said that pfd_top        The text names the reset synchronizer as the  doc only
+                 instantiates the units and nothing else, while other instance.
+                 the local release relies on its synchronizer.
 ======= ======== ============================================== ============================================= =========================
