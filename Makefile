@@ -19,7 +19,7 @@ include formal/formal.mk
 .PHONY: help lint test elab synth formal coverage mutants clean
 
 help:
-	@echo "targets: lint test elab synth formal coverage mutants clean, test-NAME for one test"
+	@echo "targets: lint test elab synth formal coverage mutants gate-sim gate-xstart clean, test-NAME for one test"
 	@echo "tests: $(TESTS)"
 
 # lint
@@ -33,7 +33,7 @@ lint_build = test -f $(1) || { echo "lint: $(1) is missing" >&2; exit 1; }; \
 	$(SLANG) $(SLANG_FLAGS) --top $(2) $(3) -f rtl/macros_sim.f -f $(1)
 
 # leaf modules alone, at their defaults and at sizes that tile macros
-COMMON_LINT := pfd_rst_sync pfd_skid pfd_fifo pfd_ram_sp pfd_ram_tp pfd_watchdog \
+COMMON_LINT := pfd_rst_sync pfd_rst_local pfd_rst_local:-GFANOUT=4 pfd_skid pfd_fifo pfd_ram_sp pfd_ram_tp pfd_watchdog \
 	pfd_ram_sp:-GDEPTH=4096:-GWIDTH=40 pfd_ram_sp:-GDEPTH=256:-GWIDTH=300 \
 	pfd_ram_tp:-GDEPTH=256:-GWIDTH=60
 
@@ -98,6 +98,25 @@ synth:
 
 mutants:
 	@dv/mutants/run.sh --enabled
+
+# gate-level tests of the synthesized netlist, which the gate file lists name; synthesis runs
+# again when a source or constraint is newer than the netlist
+GATE_DIR := build/synth
+GATE_NETLIST := $(GATE_DIR)/pfd_top.v
+GATE_SOURCES := $(shell find rtl syn -type f 2>/dev/null)
+GATE_CASE := top_smoke
+
+.PHONY: gate-sim gate-xstart
+
+$(GATE_NETLIST): $(GATE_SOURCES)
+	@$(MAKE) --no-print-directory synth SYNTH_TOP=pfd_top SYNTH_DIR=$(GATE_DIR)
+
+gate-sim: $(GATE_NETLIST)
+	@$(call top_vectors,$(GATE_CASE))
+	@$(call gate_run,build/sim/gate-sim,dv/top/tb_gate.f,tb_top,$(TOP_SEED),+vectors=$(TOP_VECTORS)/$(GATE_CASE))
+
+gate-xstart: $(GATE_NETLIST)
+	@$(call gate_run,build/sim/gate-xstart,dv/top/tb_gate_xstart.f,tb_gate_xstart,1)
 
 clean:
 	rm -rf build

@@ -4,8 +4,10 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it, working concrete cases
 through it. A second review of the plan added the cases R-1 to R-5, and a review of the permutation
 banks in one wide macro per bank added PB-1 to PB-4, a review of the abort and watchdog
-specification added AW-1 to AW-11, and a review of the flush after a processing watchdog expiry
-added FL-1 to FL-11. Each row gives the failing case, its severity,
+specification added AW-1 to AW-11, a review of the flush after a processing watchdog expiry
+added FL-1 to FL-11, and a review of the commit interlock of the permutation banks added PI-1.
+RS-1 comes from a layout of ``pfd_sch`` rather than from a review, and a review of the local reset
+release and the commit interlock added RV-1 to RV-3. Each row gives the failing case, its severity,
 the fix now in the specification, and the test or run that covers it.
 A test named as planned has not been written yet.
 
@@ -108,19 +110,19 @@ AW-7    low      An abort a few cycles after the last input     An Ordering row 
                  internal timing.
 AW-8    low      Abort-all with an INVALID job taken in the     An abort does not affect an INVALID job, also top-abort-sim
                  same cycle retires it ABORTED.                 in its take cycle.
-AW-9    low      A job aborted while its lanes wait for a bank  The bound adds any wait for a bank build or   not covered by a test
+AW-9    low      A job aborted while its lanes wait for a bank  The bound adds any wait for a bank build or   top-abort-rebuild-wait-sim
                  rebuild retires later than the stated 12,000   rebuild.
                  cycles.
 AW-10   low      A limit written while its counter runs, or a   Expiry at equality, restart on a change of    top-watchdog-sim
                  zero limit, had no stated outcome.             the limit, counter held at zero while the
                                                                 limit is zero.
-AW-11   low      A parity error in a builder read of a bank     A builder read with a parity error acts       not covered by a test
+AW-11   low      A parity error in a builder read of a bank     A builder read with a parity error acts       top-builder-parity-sim
                  that the processing job does not use fails     through the bank's damage flags alone and
                  that job with PARITY.                          fails no job.
 FL-1    high     With WATCHDOG at 8,192 a receiver that holds   The specification states that a stall of      top-watchdog-sim (stall
-                 m_axis_bits for 8,192 cycles, or a job that    m_axis_bits is no progress, and that WATCHDOG of m_axis_bits); chained
-                 waits behind three bank builds in a row, is    must exceed 1,200 cycles plus 4,356 for each  builds not covered by a
-                 flushed and its packets are dropped.           build that can run ahead, plus the longest    test
+                 m_axis_bits for 8,192 cycles, or a job that    m_axis_bits is no progress, and that WATCHDOG of m_axis_bits),
+                 waits behind three bank builds in a row, is    must exceed 1,200 cycles plus 4,356 for each  top-chained-rebuilds-sim
+                 flushed and its packets are dropped.           build that can run ahead, plus the longest    (chained builds)
                                                                 stall of m_axis_bits.
 FL-2    medium   A job stuck late in its last iteration with    The next job's wait counts in its word 3, and top-flush-forward-sim,
                  WATCHDOG at 12,000 retires so late that the    the specification states when it stays within top-flush-decoder-sim,
@@ -129,14 +131,14 @@ FL-2    medium   A job stuck late in its last iteration with    The next job's w
 FL-3    medium   A control upset in the bit packer keeps        Not fixed. The specification and the known    not covered by a test
                  dec_bits_idle low, and the flush waits for it  issues state that a stuck packer is not
                  forever.                                       recovered without a reset.
-FL-4    medium   An expiry in the last cycles before a normal   An expiry within 4 cycles of the retirement   not covered by a test
+FL-4    medium   An expiry in the last cycles before a normal   An expiry within 4 cycles of the retirement   top-expiry-retire-sim
                  retirement gives OK one cycle and WATCHDOG the that the job would have had may leave its own
                  cycle before, which the specification did not  code.
                  say.
-FL-5    medium   An expiry in the middle of a pass leaves a     The specification states the partial count    not covered by a test
+FL-5    medium   An expiry in the middle of a pass leaves a     The specification states the partial count    top-flush-pivots-sim
                  partial pivot count, and CNT_CRC_FAIL skips    and that CNT_CRC_FAIL adds only jobs that
                  the users of a failed job.                     retire OK or CRC.
-FL-6    medium   A parity error in a bank read during a flush   The specification states that parity errors   not covered by a test
+FL-6    medium   A parity error in a bank read during a flush   The specification states that parity errors   top-flush-parity-sim
                  is masked from IRQ_STATUS bit 3.               during a flush are not reported, while a
                                                                 damaged bank direction is still rebuilt.
 FL-7    medium   An aborted job that is stuck never meets the   The abort bound adds the watchdog's recovery, top-flush-abort-sim
@@ -148,13 +150,27 @@ FL-8    low      Several registered copies of sch_flush per     The rule allows 
                  contradict the rule of one register and reset  the flush.                                    cases)
                  values while the copy is high.
 FL-9    low      The extent of a flush, a second expiry and a   A flush lasts from the expiry to the          top-flush-abort-sim,
-                 WATCHDOG write during it had no stated         retirement, does not expire again, and a      top-flush-push-sim; a
-                 outcome.                                       WATCHDOG write does not stop it.              WATCHDOG write during a
-                                                                                                              flush is not covered by a
-                                                                                                              test
+                 WATCHDOG write during it had no stated         retirement, does not expire again, and a      top-flush-push-sim,
+                 outcome.                                       WATCHDOG write does not stop it.              top-flush-write-sim
 FL-10   low      The retirement bound after the last packet     dec_bits_idle rises in the cycle after the    top-watchdog-sim
                  word rests on an unstated latency of           last word is taken.
                  dec_bits_idle.
 FL-11   low      The known-issues list named the flush tests as The tests pass and left the list.             make test
                  failing after the flush was built.
+PI-1    high     Bank 5 is valid and no job names it. A second  pfd_ilv_perm holds a bank while its commit is top-perm-commit-interlock,
+                 PERM_COMMIT of it waits behind a rebuild of    pending or building, and starts a build only  pfd_ilv_banks proof and
+                 bank 2, and a job that names bank 5 is pushed  on a bank that no lane or gather reads. The   its assertions in the
+                 and passes validation. Its lane starts on bank job's pass waits for the build, and a commit  pfd_ilv checker
+                 5, and when the rebuild ends the builder takes that meets a stream waits for it to end.
+                 the bank's port from the lane's reads.
+RS-1    high     One run of the layout of pfd_sch misses hold   Each unit registers the synchronized reset in common-sim,
+                 on the removal checks of the flops reset by    two local stages (pfd_rst_local), with one    top-reset-ports-sim,
+                 rst_n, by 629 ps at WC and 359 ps at BC. One   stage-2 flop for each submodule instance. The top-reset-mid-traffic-sim
+                 synchronizer flop in pfd_top drives the        ready outputs now rise after the fifth rising and the top checker in
+                 asynchronous reset of about 208,000 flops in   edge after the release.                       every top-level test;
+                 the eight units through one net.                                                             pfd_sch has not been laid
+                                                                                                              out again
+RV-1    low      The microarchitecture said that pfd_top        The text names the reset synchronizer as the  doc only
+                 instantiates the units and nothing else, while other instance.
+                 the local release relies on its synchronizer.
 ======= ======== ============================================== ============================================= =========================

@@ -20,13 +20,11 @@ Missed targets
   the layout. ``make pnr`` has laid out ``pfd_ctl``, ``pfd_map``, ``pfd_ic`` and ``pfd_ilv``, each
   with no negative slack at either corner (README). ``pfd_fft``, ``pfd_slv`` and ``pfd_dec`` have
   not been laid out, so their timing rests on the estimate.
-- Hold in the layout of ``pfd_sch`` (one run of ``make pnr-sch``). Setup is met at both corners,
-  but the removal checks of the flops reset by ``rst_n`` miss hold by 629 ps at WC and 359 ps at
-  BC, after the flow's hold repair added chains of buffers. The unit's constraints give ``rst_n``
-  a minimum input delay of 50 ps against an ideal clock, while the clock tree of this macro-heavy
-  unit delays the flops' clock by several hundred picoseconds. In ``pfd_top`` the reset comes from
-  the synchronizer flop on the same clock tree, so the constraint is likely too pessimistic, but
-  that has not been shown.
+- Hold in the layout of ``pfd_sch``. One run of ``make pnr-sch`` missed hold on the removal checks
+  of the flops reset by ``rst_n`` (review finding RS-1). Every unit now registers the reset locally
+  before its logic, but ``pfd_sch`` has not been laid out again, so its hold is not known. The
+  layouts of ``pfd_ctl``, ``pfd_map``, ``pfd_ic`` and ``pfd_ilv`` were also run before that
+  change.
 - Equivalence of the routed netlists. Only that of ``pfd_ctl`` has been proved equal to its RTL.
   The check of ``pfd_map`` ended undecided after its 1,800 s budget, with 50 compare points of
   its arithmetic open, and the others have not been run.
@@ -48,8 +46,7 @@ Missed targets
 Features not yet built
 ----------------------
 
-- Layout of ``pfd_fft``, ``pfd_slv`` (about 520,000 cells) and ``pfd_dec`` (about 740,000 cells),
-  the gate-level test of the synthesized block and its start from unknown values.
+- Layout of ``pfd_fft``, ``pfd_slv`` (about 520,000 cells) and ``pfd_dec`` (about 740,000 cells).
 - The proof of a bound on completion time. It needs a parameter for the number of users in the
   sequencing modules of ``pfd_sch`` and bounded-latency stand-ins for the engines
   (``formal/README.rst``), and is checked in simulation only, by the cycle targets of the
@@ -58,6 +55,10 @@ Features not yet built
 Weaknesses
 ----------
 
+- The gate-level test of the synthesized netlist (``make gate-sim``) runs one short case, with the
+  checks at the ports and the comparison with the model only, because the bound checkers and the
+  unit taps cannot reach into the flat netlist. It runs with zero delay, so it shows neither timing
+  faults nor hazards on the asynchronous reset.
 - The inverse transform's output shift assumes the growth of a random spectrum. A spectrum
   concentrated on a few bins saturates, and every saturated output is counted in CNT_SAT.
 - ``pfd_dec`` is about 740,000 cells when synthesized alone, most of it in the add-compare-select
@@ -72,12 +73,11 @@ Weaknesses
   invalid-bank rule.
 - Descriptor validation reads the banks' valid flags of the cycle before the push, so a push in the
   first cycle after a commit ends is INVALID.
-- A PERM_COMMIT of a bank that no job names is accepted, and a job pushed while that commit waits
-  behind a rebuild could start a decoder or gather stream on the bank before the commit's build
-  starts. The builder does not look for streams when it starts a commit, and it takes the bank's
-  port from them. The banks proof assumes that no stream starts on a bank with a commit pending,
-  which the assertion ``stream_start_not_loading`` checks in simulation. Whether the time from a
-  push to the job's first decode always exceeds the wait has not been shown.
+- A job that names a bank whose commit is pending or building waits for the build, so a commit
+  that waits behind a rebuild delays it by up to about two build times. A commit in turn waits for
+  a lane or gather that still reads its bank. The banks proof shows that no stream starts on a bank
+  with a commit pending or building and that no build starts on a bank that a stream reads, with no
+  assumption on when the commit arrives.
 - The queue proof's prove task is a single induction query of 35 to 50 s of processor time, so its
   run time grows with the load of the machine. Beside one other proof it took 39 s at a load average
   of about 11 and 82 s at about 25, and in a run of ``make -j2 formal`` at about 25 it took 57 s

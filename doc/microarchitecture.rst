@@ -1,7 +1,8 @@
 Microarchitecture
 =================
 
-The block is eight units under ``pfd_top``, which instantiates them and nothing else. Every unit
+The block is eight units under ``pfd_top``, which instantiates them and the reset synchronizer
+and nothing else. Every unit
 runs on ``clk`` and the synchronized reset, which it registers locally (``pfd_rst_local``, two
 stages in every unit) before its logic. Shared leaf modules (RAM wrappers with parity, the reset
 synchronizer and local release, FIFOs and skid buffers) are under ``rtl/common``. Constants and bus layouts
@@ -1060,6 +1061,11 @@ F + 9      ``sch_retire_valid``
 F + 10     ``proc_clear`` low, the next job may begin
 ========== ======================================================================================
 
+A job whose own finish falls in the first cycles after ``E`` retires with its own code and no
+flush, as the interface allows. The ``sch_dec_drop`` of ``E + 2`` can still pulse then, and it
+finds no packet to drop, because the job finishes only while ``dec_bits_idle`` shows none of its
+packets pending or in flight, and the next job releases none before its first pass.
+
 With ``dec_bits_idle`` high throughout, ``F`` is ``E + 6`` and the job retires at ``E + 15``. The
 units' registered copies of ``sch_flush`` are high from ``F + 1`` to ``F + 8``, so a late ``perr``
 falls inside ``proc_clear``, and the next job's first forward start comes at ``F + 11`` at the
@@ -1211,17 +1217,32 @@ depends on the old contents of the destination, and it reads only words that it 
 A build takes two cycles per entry and two per source word, 4,356 cycles for a bit table and 2,180
 for a symbol table, whether it follows a commit or rebuilds a damaged direction. ``ilv_perm_busy``
 is high from a PERM_COMMIT until the end of its build and never for a rebuild alone, so after a
-commit that finds the builder free it stays high for the build time. The check fails on a position
+commit that finds the builder free and its bank unread it stays high for the build time. The check fails on a position
 hit twice, a position outside the table, a parity error on any read of the build, or a load count
 other than the table length since ``PERM_CTRL``. A commit with the wrong count fails at once
 without a build.
 
 Each bank's port goes to the builder while it works on the bank, else to the load while it writes
-the bank, else to the stream whose turn it is. The builder and the streams never share a bank,
-because a lane or gather does not start on a bank under build and a rebuild does not start on a bank
-that a lane or gather reads. The load writes only a bank that no queued or active job names. It
-never writes the bank under build either, because a rebuilt bank is valid and the load of a valid
-bank has taken its full count, so further entries are dropped. Banks have ports of their own, and the builder and the load have
+the bank, else to the stream whose turn it is. The builder and the streams never share a bank, and
+``pfd_ilv_perm`` keeps them apart by itself, whatever jobs ``pfd_ctl`` has accepted. It holds a bank
+in the following cases:
+
+- from the cycle after a PERM_COMMIT of the bank to the last cycle of ``ilv_perm_busy``, which
+  covers the pending commit and its build up to the cycle of its end;
+- from the cycle after a damaged read of the bank is marked until the end of its rebuild;
+- while the builder works on the bank.
+
+A lane or gather does not start on a held bank (``bank_hold``), and its pass or gather waits as
+during a rebuild. A bank is in use from the cycle after a lane or gather starts on it until that
+lane or gather goes idle (``lane_busy``, ``gather_busy``). The builder starts a build, for a commit
+or for a rebuild, only on a bank that is not in use. A stream that starts in the cycle of the
+PERM_COMMIT write is therefore in use when the commit could start, and the build waits for it to
+end. A pending commit goes ahead of every rebuild that is due, so no rebuild starts while the commit
+waits for its bank.
+
+The load writes only a bank that no queued or active job names. It never writes the bank under
+build either, because a rebuilt bank is valid and the load of a valid bank has taken its full count,
+so further entries are dropped. Banks have ports of their own, and the builder and the load have
 separate write data, so a load runs during a rebuild of another bank and a build runs while jobs
 read other banks.
 
@@ -1235,8 +1256,10 @@ destination words with fresh parity, so the bank's contents are wrong but read b
 A rebuild does not raise ``ilv_perm_busy``, so ``pfd_ctl`` accepts table writes during it under its
 usual rules. It raises ``ilv_perm_rebuild`` instead, from its start until the cycle of its end,
 and ``ilv_build_bank`` names its bank, which STATUS shows. A PERM_COMMIT that arrives during a
-rebuild is kept pending, and its build starts in the cycle after the rebuild ends. Until then the
-commit is shown with the rebuild's bank. A ``PERM_CTRL`` to the bank under rebuild stops the
+rebuild is kept pending, and its build starts in the cycle after the rebuild ends unless a lane or
+gather is still in use on the committed bank, in which case it starts in the cycle after that lane
+or gather goes idle. Until the rebuild ends the commit is shown with the rebuild's bank, and from
+then on with its own bank. A ``PERM_CTRL`` to the bank under rebuild stops the
 rebuild and clears the bank's flags. ``pfd_ctl`` accepts that write only when no job names the
 bank.
 

@@ -20,7 +20,6 @@
   localparam int CtlIrqPivot = 4;
   localparam int CtlIrqFailed = 6;
   localparam logic [6:0] CtlIrqFixedBits = 7'h6f;
-  localparam int CtlFirstEdge = 4;
   localparam int CtlDetectSlack = 16;
   localparam int CtlPacketSlack = 8;
   localparam int CtlWaitLimit = 400000;
@@ -113,8 +112,9 @@
   endtask
 
   // Releases reset at a falling edge with a write and a read on the register port and a start
-  // beat on every input port already offered, and checks that each is accepted on the fourth
-  // rising edge. The start beats open a block with no job queued, which is taken whole.
+  // beat on every input port already offered, and checks that each is accepted on the first
+  // transfer edge. Both output streams are ready from the release, and nothing may leave on them.
+  // The start beats open a block with no job queued, which is taken whole.
   task automatic ctl_release(input logic [15:0] number, input logic [11:0] write_address,
                              input logic [31:0] write_data, input logic [11:0] read_address,
                              input logic [31:0] read_expected);
@@ -128,6 +128,8 @@
     logic [1:0] write_response = 2'bxx;
     logic [1:0] read_response = 2'bxx;
     logic [31:0] read_data = 32'hx;
+    string misfits = "";
+    string output_beats = "";
     ctl_queue_stray_block(number);
     for (int port = 0; port < Ports; port++) begin
       port_edge[port] = 0;
@@ -146,9 +148,16 @@
     s_axi_arvalid = 1'b1;
     s_axi_araddr = read_address;
     s_axi_rready = 1'b1;
+    force m_axis_bits_tready = 1'b1;
+    force m_axis_status_tready = 1'b1;
     rst_n = 1'b1;
     for (int edges = 1; edges <= 40; edges++) begin
       #(SampleDelay);
+      misfits = {misfits, release_misfits(edges)};
+      if (m_axis_bits_tvalid !== 1'b0 || m_axis_status_tvalid !== 1'b0) begin
+        output_beats = {output_beats, $sformatf(" edge %0d: bits %b status %b", edges,
+                                                m_axis_bits_tvalid, m_axis_status_tvalid)};
+      end
       if (s_axi_awvalid && s_axi_awready && aw_edge == 0) aw_edge = edges;
       if (s_axi_wvalid && s_axi_wready && w_edge == 0) w_edge = edges;
       if (s_axi_arvalid && s_axi_arready && ar_edge == 0) ar_edge = edges;
@@ -177,18 +186,23 @@
     s_axi_bready = 1'b0;
     s_axi_rready = 1'b0;
     axil_busy = 1'b0;
-    check(aw_edge == CtlFirstEdge && w_edge == CtlFirstEdge, $sformatf(
+    release m_axis_bits_tready;
+    release m_axis_status_tready;
+    check(misfits == "", {"outputs after the release of reset:", misfits});
+    check(output_beats == "", {"a beat offered on an output stream after the release of reset:",
+                               output_beats});
+    check(aw_edge == FirstTransferEdge && w_edge == FirstTransferEdge, $sformatf(
           "write offered at the release of reset: address taken on edge %0d, data on edge %0d, expected %0d",
           aw_edge,
           w_edge,
-          CtlFirstEdge
+          FirstTransferEdge
           ));
-    check(ar_edge == CtlFirstEdge, $sformatf(
-          "read offered at the release of reset taken on edge %0d, expected %0d", ar_edge, CtlFirstEdge
+    check(ar_edge == FirstTransferEdge, $sformatf(
+          "read offered at the release of reset taken on edge %0d, expected %0d", ar_edge, FirstTransferEdge
           ));
-    check(b_edge > 0 && write_response === RespOkay, $sformatf(
+    check(b_edge > FirstTransferEdge && write_response === RespOkay, $sformatf(
           "first write %03h: response %0d on edge %0d", write_address, write_response, b_edge));
-    check(r_edge > 0 && read_response === RespOkay && read_data === read_expected, $sformatf(
+    check(r_edge > FirstTransferEdge && read_response === RespOkay && read_data === read_expected, $sformatf(
           "first read %03h in the cycle of the first write: %h (response %0d), expected %h",
           read_address,
           read_data,
@@ -196,25 +210,25 @@
           read_expected
           ));
     for (int port = 0; port < Ports; port++) begin
-      check(port_edge[port] == CtlFirstEdge, $sformatf(
+      check(port_edge[port] == FirstTransferEdge, $sformatf(
             "start beat offered on input %0d at the release of reset taken on edge %0d, expected %0d",
             port,
             port_edge[port],
-            CtlFirstEdge
+            FirstTransferEdge
             ));
     end
     $display("%0d: after reset %0d: aw %0d w %0d ar %0d b %0d r %0d, inputs %0d %0d %0d %0d %0d",
              cycle, ctl_resets, aw_edge, w_edge, ar_edge, b_edge, r_edge, port_edge[0],
              port_edge[1], port_edge[2], port_edge[3], port_edge[4]);
 
-    // no job is queued, so the block goes without backpressure after the first three edges
+    // no job is queued, so the block goes without backpressure after the first transfer edge
     while (!sources_idle()) @(negedge clk);
     for (int port = 0; port < Ports; port++) begin
-      check(port_stalls[port] - stalls_before[port] == CtlFirstEdge - 1, $sformatf(
+      check(port_stalls[port] - stalls_before[port] == FirstTransferEdge - 1, $sformatf(
             "input %0d held off the block sent after reset for %0d cycles, expected %0d",
             port,
             port_stalls[port] - stalls_before[port],
-            CtlFirstEdge - 1
+            FirstTransferEdge - 1
             ));
       port_go[port] = 1'b0;
     end
@@ -1099,10 +1113,14 @@
     ctl_play_job();
     ctl_expect_parity(4);
     ctl_expect_parity(5);
+`ifdef TB_TOP_NO_TAPS
+    $fatal(1, "this test writes a macro inside pfd_top, so it needs the unit hierarchy");
+`else
     u_dut.u_ilv.u_perm.g_bank[7].u_bank.u_ram.g_macros.g_row[0].g_col[0].g_macro.u_macro.mem[5][0] =
         ~u_dut.u_ilv.u_perm.g_bank[7].u_bank.u_ram.g_macros.g_row[0].g_col[0].g_macro.u_macro.mem[5][0];
     u_dut.u_ilv.u_perm.g_bank[7].u_bank.u_ram.g_macros.g_row[0].g_col[0].g_macro.u_macro.mem[133][0] =
         ~u_dut.u_ilv.u_perm.g_bank[7].u_bank.u_ram.g_macros.g_row[0].g_col[0].g_macro.u_macro.mem[133][0];
+`endif
     $display("%0d: bank %0d: bit 0 of words 5 and 133 flipped", cycle, CtlBrokenBank);
     ctl_rebuild_send(4);
     ctl_rebuild_send(5);
@@ -2509,6 +2527,156 @@
     #10;
   endtask
 
+  // commit interlock: bank 6 is rebuilt, bank 7 committed again behind the rebuild, bank 8
+  // loaded afresh
+  localparam int CtlDamagedBank = 6;
+  localparam int CtlCommittedBank = 7;
+  localparam int CtlFreshBank = 8;
+  localparam logic [31:0] CtlInterlockBanks = 32'h0000_01c0;
+
+  // STATUS bits 16 and 17 and the bank field
+  task automatic ctl_build_status(input bit pending, input bit rebuild, input int bank,
+                                  input string what);
+    logic [31:0] data;
+    ctl_status(data);
+    check(data[CtlStatusBuild] === pending && data[CtlStatusRebuild] === rebuild &&
+          int'(data[CtlStatusBank+:4]) == bank, $sformatf(
+          "%s: STATUS %h, expected commit pending %b, rebuild %b, bank %0d", what, data, pending,
+          rebuild, bank));
+  endtask
+
+  // PERM_VALID of banks 6 to 8, all bit tables
+  task automatic ctl_interlock_valid(input logic [31:0] valid, input string what);
+    read_expect(AddrPermValid, valid, CtlInterlockBanks | CtlInterlockBanks << 16,
+                {what, ": PERM_VALID"});
+  endtask
+
+  // Jobs on bank 7 pushed before a commit of it, while the commit waits for a rebuild of bank 6,
+  // and while it builds, then a job on bank 8 pushed while a fresh table of it builds. A job
+  // pushed after a commit reaches its decoder pass only after its estimates block, long after the
+  // build has ended, so the jobs check validation, status, order and bits rather than the wait.
+  task automatic ctl_perm_commit_interlock_test();
+    logic [31:0] after;
+    logic [31:0] data;
+    int first_header;
+    int waited;
+    int rebuild_end;
+    int commit_answer;
+    int early = 0;
+    int damaged = 1;
+    int pending = 2;
+    int building = 3;
+    int fresh = 4;
+    int last = 5;
+    string what = "commit behind a rebuild";
+    string name;
+    if (job_count != 6) $fatal(1, "the commit interlock test needs a case of six jobs");
+    ctl_expect_invalid(fresh);
+    ctl_unprocessed[fresh] = 1'b1;
+    ctl_start(7'h00);
+
+    // bank 7 is the bank of PERM_CTRL from here on; a commit is refused while user 1 of the
+    // first job decodes on it
+    ctl_play_job();
+    ctl_interlock_valid(32'h0000_00c0, "after the first push");
+    ctl_send_blocks(early, 1'b1, 1'b1);
+    waited = 0;
+    while (u_dut.ilv_dec_valid[1] !== 1'b1 && records_got <= early && waited < CtlWaitLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(u_dut.ilv_dec_valid[1] === 1'b1, $sformatf(
+          "job tag %02x: no decoder step of user 1 seen", job_tag[early]));
+    write_expect(AddrPermCommit, 32'd1, 4'hf, RespSlvErr);
+    ctl_build_status(1'b0, 1'b0, 0, "PERM_COMMIT while a job decodes on the bank");
+    ctl_table_irq(32'h0000_0004, "after the refused PERM_COMMIT");
+    ctl_clean_record(early);
+    ctl_table_irq(32'h0000_0001, "after the first record");
+
+    // a damaged read of bank 6 starts its rebuild, and bank 7 is committed behind it
+    first_header = ctl_header_tag.size();
+    ctl_play_job();
+    ctl_expect_parity(damaged);
+    ctl_rebuild_arm(damaged, CtlDamagedBank, 41, 1'b1);
+    ctl_send_blocks(damaged, 1'b1, 1'b1);
+    ctl_wait_flip(damaged);
+    ctl_rebuild_seen(CtlDamagedBank, what);
+    write_expect(AddrPermCommit, 32'd1, 4'hf, RespOkay);
+    commit_answer = cycle;
+    ctl_build_status(1'b1, 1'b1, CtlDamagedBank, {what, ": after the commit"});
+    ctl_interlock_valid(32'h0000_00c0, {what, ": with the commit pending"});
+
+    // a job on bank 7 pushed while its commit waits
+    ctl_play_job();
+    ctl_status(data);
+    check(data[CtlStatusBuild] === 1'b1, $sformatf(
+          "%s: STATUS %h after the push of job tag %02x, the commit of bank %0d must still be pending",
+          what, data, job_tag[pending], CtlCommittedBank));
+    if (data[CtlStatusRebuild] === 1'b1) ctl_rebuild_last = cycle;
+    ctl_send_blocks(pending, 1'b1, 1'b1);
+
+    // the build of bank 7 follows the rebuild, and a job on the bank is pushed during it
+    ctl_rebuild_wait_end(CtlDamagedBank, -1, what, after);
+    rebuild_end = ctl_rebuild_cleared;
+    check(after[CtlStatusBuild] === 1'b1 && int'(after[CtlStatusBank+:4]) == CtlCommittedBank,
+          $sformatf("%s: STATUS %h when the rebuild has ended, the build of bank %0d expected", what,
+                    after, CtlCommittedBank));
+    ctl_play_job();
+    ctl_build_status(1'b1, 1'b0, CtlCommittedBank, $sformatf(
+                     "%s: after the push of job tag %02x", what, job_tag[building]));
+    ctl_send_blocks(building, 1'b1, 1'b1);
+    do ctl_status(data); while (data[CtlStatusBuild] !== 1'b0 && cycle - rebuild_end < 2 * CtlBitBuild);
+    $display("MEASURE %s: commit answered at cycle %0d, rebuild of bank %0d seen clear at %0d, build of bank %0d shown for %0d cycles after it",
+             what, commit_answer, CtlDamagedBank, rebuild_end, CtlCommittedBank,
+             cycle - rebuild_end);
+    check(data[CtlStatusBuild] === 1'b0 && cycle - rebuild_end >= CtlBitBuild - CtlBuildSlack &&
+          cycle - rebuild_end <= CtlBitBuild + CtlBuildSlack, $sformatf(
+          "%s: the build of bank %0d shown for %0d cycles after the rebuild, a build takes %0d", what,
+          CtlCommittedBank, cycle - rebuild_end, CtlBitBuild));
+    ctl_build_status(1'b0, 1'b0, 0, {what, ": after the build"});
+    ctl_interlock_valid(32'h0000_00c0, {what, ": after the build"});
+
+    // bank 8 loaded afresh; a job pushed on it before its build ends is INVALID
+    ctl_play_job();
+    ctl_build_status(1'b1, 1'b0, CtlFreshBank, $sformatf(
+                     "fresh commit: after the push of job tag %02x", job_tag[fresh]));
+    ctl_interlock_valid(32'h0000_00c0, "fresh commit: during the build");
+    waited = 0;
+    do begin
+      ctl_status(data);
+      waited++;
+    end while (data[CtlStatusBuild] !== 1'b0 && waited < PollLimit);
+    ctl_interlock_valid(CtlInterlockBanks, "fresh commit: after the build");
+
+    // both committed banks in one job
+    ctl_play_job();
+    ctl_send_blocks(last, 1'b1, 1'b1);
+
+    ctl_wait_record(damaged);
+    ctl_rebuild_flip_check(damaged, CtlDamagedBank, 1'b1, first_header);
+    ctl_clean_record(pending);
+    ctl_clean_record(building);
+    ctl_wait_record(fresh);
+    ctl_clean_record(last);
+    ctl_table_irq(32'h0000_0009, "after the last record");
+    ctl_interlock_valid(CtlInterlockBanks, "at the end");
+    ctl_records_end();
+
+    // the damaged job's streams differ from the model's, so the taps are not counted
+`ifndef TB_TOP_NO_TAPS
+    $display("tap errors, not counted: %0d", u_taps.errors);
+`endif
+    name = {ctl_test, " ", case_name};
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED tb_top %s: %0d checks, %0d records", name, checks, records_got);
+      $finish;
+    end else begin
+      $display("TEST FAILED tb_top %s: %0d errors of %0d checks", name, errors, checks);
+      $fatal(1, "tb_top %s failed", name);
+    end
+    #10;
+  endtask
+
   // The processing watchdog: a zero limit and a changed limit that must not expire with
   // m_axis_bits stalled, an expiry with m_axis_bits stalled, and a run in which nothing expires.
   task automatic ctl_watchdog_test();
@@ -2618,8 +2786,16 @@
       "flush-forward", "flush-decoder", "flush-inverse", "flush-gather", "flush-abort",
           "flush-push":
       ctl_flush_test(ctl_test.substr(6, ctl_test.len() - 1));
+      "builder-parity": ctl_builder_parity_test();
+      "abort-rebuild-wait": ctl_abort_rebuild_test();
+      "flush-parity": ctl_flush_parity_test();
+      "flush-write": ctl_flush_write_test();
+      "flush-pivots": ctl_flush_pivots_test();
+      "chained-rebuilds": ctl_chained_rebuilds_test();
+      "expiry-retire": ctl_expiry_retire_test();
       "abort-start-beats": ctl_abort_start_test();
       "perm-rebuild-wait": ctl_perm_rebuild_wait_test();
+      "perm-commit-interlock": ctl_perm_commit_interlock_test();
       default: $fatal(1, "no test %s", ctl_test);
     endcase
     check(packet_now.size() == 0, $sformatf("%0d words of an unfinished packet", packet_now.size()));
