@@ -80,7 +80,7 @@ Weaknesses
   assumption on when the commit arrives.
 - The queue proof's prove task is a single induction query of 35 to 50 s of processor time, so its
   run time grows with the load of the machine. Beside one other proof it took 39 s at a load average
-  of about 11 and 82 s at about 25, and in a run of ``make -j2 formal`` at about 25 it took 57 s
+  of about 11 and 82 s at about 25, and in a run of ``make -j2 formal`` at about 22 it took 76 s
   (``formal/README.rst``). Before its strengthening was changed it took 461 s beside the other
   proofs at a load average of about 30. CI gives every proof 1,500 s.
 - The binder's prove task (property-directed reachability) took 582 s beside the other proofs at a
