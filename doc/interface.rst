@@ -253,9 +253,17 @@ no input and retires in order with status INVALID.
 Permutation tables are loaded through PERM_CTRL, PERM_DATA and PERM_COMMIT. Entry ``m`` is the code
 position carried by channel position ``m``. The commit builds the inverse table, which takes 4,356
 cycles for a bit table and 2,180 for a symbol table, and sets the bank's valid flag only if the
-entries form a permutation of the table's length. Otherwise IRQ_STATUS bit 5 is set and the bank
-stays invalid. A commit is pending from its PERM_COMMIT write until its build ends, and STATUS bit
-16 shows it. A write to PERM_CTRL, PERM_DATA or PERM_COMMIT is refused with SLVERR and IRQ_STATUS
+entries form a permutation of the table's length. Otherwise IRQ_STATUS bit 5 is set when the build
+ends and the bank is left invalid, also when it was valid before the commit. A commit is pending
+from its PERM_COMMIT write until its build ends, and STATUS bit 16 shows it.
+
+The load counts the PERM_DATA writes accepted since the last PERM_CTRL. A PERM_DATA write after the
+count has reached the table length is accepted with OKAY, its entry is dropped, and the bank of
+PERM_CTRL loses its valid flag in PERM_VALID as a PERM_CTRL write would clear it. A job that names
+the bank and is pushed after that write is INVALID. A PERM_COMMIT whose count differs from the
+table length fails at once. It completes with OKAY, builds nothing, is never pending (STATUS bit 16
+is not seen set for it) and does not wait for a rebuild or build in progress. IRQ_STATUS bit 5 is
+set within 4 cycles of its write response, and the bank stays invalid. A write to PERM_CTRL, PERM_DATA or PERM_COMMIT is refused with SLVERR and IRQ_STATUS
 bit 2 when it concerns a bank named by a queued or active job, or when a commit is pending. The
 same applies to TRELLIS_DATA writes to a table that a queued or active job uses. Reads of
 TRELLIS_DATA return the entry at TRELLIS_ADDR.
@@ -277,13 +285,25 @@ when PERM_COMMIT is written makes that write refused under the rule above. A PER
 bank invalid until its build ends, so a job that names the bank and is pushed before then is
 INVALID.
 
+A direction of a valid bank can be found damaged (see below) while a commit of that bank is pending
+and before its build starts, or before the PERM_COMMIT write. The damaged direction is then rebuilt
+first, and the commit's build starts after that rebuild ends. The commit stays pending and the bank
+stays held throughout. STATUS shows bits 16 and 17 set with bits 23:20 naming the committed bank
+during the rebuild, then bit 16 alone. When the rebuild passes its check, the commit behaves as any
+commit of a valid bank: it writes the same inverse table, the bank keeps its valid flag, IRQ_STATUS
+bit 5 stays clear, and a job that names the bank and is pushed while the commit is pending completes
+with status OK and the same decoded bits. The end of a commit's build clears the damage marked on
+its bank, so no rebuild of the bank follows the commit.
+
 A parity error in one direction of a valid bank makes the block rebuild that direction from the
 other, and passes and gathers that need the bank wait until the rebuild ends. STATUS bit 17 is set
 from the start of a rebuild until its end, and bits 23:20 give the bank under rebuild. The bank
 keeps its valid flag during the rebuild, so a job pushed then that names it is not INVALID, and its
 passes and gathers on the bank wait. A rebuild refuses no register write. A PERM_COMMIT that
 arrives during a rebuild completes with OKAY and its build starts in the cycle after the rebuild
-ends, so the commit stays pending for up to about two build times. STATUS then has bits 16 and 17
+ends, or after a rebuild of its own bank that is due then, so the commit stays pending for up to
+about three build times. While a commit is pending no rebuild of another bank starts, and such a
+rebuild waits until the commit's build ends. STATUS then has bits 16 and 17
 set, and bits 23:20 give the bank under rebuild until the rebuild ends and the committed bank
 after it, with bit 17 clear. The committed bank is held from its PERM_COMMIT write on, so a job
 that names it and is pushed during the rebuild waits for the end of the commit's build, not of the
@@ -426,9 +446,15 @@ table write while a job names the table      refused with SLVERR, the table is u
 table write while a commit is pending        refused with SLVERR, the table is unchanged
 table write during a parity rebuild          accepted, a PERM_COMMIT builds when the rebuild
                                              ends, a PERM_CTRL to the rebuilt bank stops it
-PERM_DATA while the bank of PERM_CTRL is     the entry is dropped, because the bank's load
-under rebuild                                has its full count, and a PERM_COMMIT after it
-                                             fails its check
+PERM_DATA after the load has reached the     accepted, the entry is dropped and the bank
+table length                                 loses its valid flag, a rebuild of the bank
+                                             runs to its end, a later push naming it is
+                                             INVALID
+PERM_COMMIT with a count other than the      fails at once with IRQ_STATUS bit 5, never
+table length                                 pending, waits for no rebuild or build
+damage to a bank whose commit is pending or  the damaged direction is rebuilt first, then
+found before its PERM_COMMIT                 the commit builds, the bank stays valid if both
+                                             pass, no rebuild follows the commit
 push of a job that names a bank under        accepted (the bank is valid), the job's passes
 rebuild                                      and gathers on the bank wait for the rebuild
 PERM_COMMIT right after the last PERM_DATA   the table's last word is written before the build

@@ -1219,8 +1219,13 @@ for a symbol table, whether it follows a commit or rebuilds a damaged direction.
 is high from a PERM_COMMIT until the end of its build and never for a rebuild alone, so after a
 commit that finds the builder free and its bank unread it stays high for the build time. The check fails on a position
 hit twice, a position outside the table, a parity error on any read of the build, or a load count
-other than the table length since ``PERM_CTRL``. A commit with the wrong count fails at once
-without a build.
+other than the table length since ``PERM_CTRL``. A commit with the wrong count is checked when
+``ctl_perm_commit`` arrives. It never becomes pending, starts no build and pulses ``ilv_perm_fail``
+in the next cycle, whatever the builder is doing. An entry past the table length is dropped, and
+it clears the valid and damage flags of the load's bank in the cycle after ``ctl_perm_wr_valid``,
+as ``ctl_perm_cfg_valid`` does. The valid flag of the load's bank is therefore set only while the
+load holds exactly the table length, so a commit with the wrong count always finds its bank
+invalid. A rebuild already running on that bank is not stopped, and it leaves the bank invalid.
 
 Each bank's port goes to the builder while it works on the bank, else to the load while it writes
 the bank, else to the stream whose turn it is. The builder and the streams never share a bank, and
@@ -1237,12 +1242,18 @@ during a rebuild. A bank is in use from the cycle after a lane or gather starts 
 lane or gather goes idle (``lane_busy``, ``gather_busy``). The builder starts a build, for a commit
 or for a rebuild, only on a bank that is not in use. A stream that starts in the cycle of the
 PERM_COMMIT write is therefore in use when the commit could start, and the build waits for it to
-end. A pending commit goes ahead of every rebuild that is due, so no rebuild starts while the commit
-waits for its bank.
+end. A pending commit goes ahead of every rebuild of another bank that is due, so no such rebuild
+starts while the commit is pending. A rebuild that is due on the committed bank itself goes ahead of
+the commit, because the commit's build reads the forward direction and would fail on its damage.
+The commit stays pending and the bank held during that rebuild, and the commit's build starts when
+the rebuild has ended and no lane or gather is in use on the bank. A commit's build therefore never
+starts on a bank with a damaged direction. The end of a commit's build clears both damage flags of
+its bank. This drops a mark left by a read of the old inverse direction that was still returning
+when the build started, because the build has rewritten that direction.
 
 The load writes only a bank that no queued or active job names. It never writes the bank under
 build either, because a rebuilt bank is valid and the load of a valid bank has taken its full count,
-so further entries are dropped. Banks have ports of their own, and the builder and the load have
+so further entries are dropped (and clear the valid flag, as above). Banks have ports of their own, and the builder and the load have
 separate write data, so a load runs during a rebuild of another bank and a build runs while jobs
 read other banks.
 
@@ -1258,7 +1269,7 @@ usual rules. It raises ``ilv_perm_rebuild`` instead, from its start until the cy
 and ``ilv_build_bank`` names its bank, which STATUS shows. A PERM_COMMIT that arrives during a
 rebuild is kept pending, and its build starts in the cycle after the rebuild ends unless a lane or
 gather is still in use on the committed bank, in which case it starts in the cycle after that lane
-or gather goes idle. Until the rebuild ends the commit is shown with the rebuild's bank, and from
+or gather goes idle, or unless a rebuild of the committed bank is due, which then starts first. Until the rebuild ends the commit is shown with the rebuild's bank, and from
 then on with its own bank. A ``PERM_CTRL`` to the bank under rebuild stops the
 rebuild and clears the bank's flags. ``pfd_ctl`` accepts that write only when no job names the
 bank.
