@@ -6,7 +6,6 @@ module pfd_ilv_build (
     start_kind,
     start_dir,
     start_commit,
-    start_count_ok,
     cancel,
     active,
     bank,
@@ -47,7 +46,6 @@ module pfd_ilv_build (
   input wire start_kind;
   input wire start_dir;
   input wire start_commit;
-  input wire start_count_ok;
   input wire cancel;
   output wire active;
   output wire [BANK_W-1:0] bank;
@@ -132,7 +130,6 @@ module pfd_ilv_build (
   reg done_ok_q;
 
   wire [POS_W-1:0] last_index = kind_q ? LAST_SYMBOL : LAST_BIT;
-  wire quick_fail = start && start_commit && !start_count_ok;
 
   // read cycle: the next source word first, else the picked entry
   wire source_want = source_left_q != {ADDR_W{1'b0}}
@@ -227,13 +224,8 @@ module pfd_ilv_build (
       req_en_q         <= 1'b0;
       done_q           <= 1'b0;
     end else begin
-      done_q <= quick_fail;
-      if (quick_fail) begin
-        bank_q    <= start_bank;
-        commit_q  <= 1'b1;
-        dir_q     <= DIR_INVERSE;
-        done_ok_q <= 1'b0;
-      end else if (start) begin
+      done_q <= 1'b0;
+      if (start) begin
         run_q            <= 1'b1;
         read_phase_q     <= 1'b1;
         bank_q           <= start_bank;

@@ -113,7 +113,7 @@ module pfd_ilv_perm (
   reg commit_pending_q;
   reg [BANK_W-1:0] commit_bank_q;
   reg commit_kind_q;
-  reg commit_count_ok_q;
+  reg [PFD_BANKS-1:0] rebuild_allow_q;
   reg fail_q;
 
   // builder
@@ -138,6 +138,10 @@ module pfd_ilv_perm (
 
   wire [COUNT_W-1:0] load_length = load_kind_q ? SYMBOL_LENGTH : BIT_LENGTH;
   wire load_write = ctl_perm_wr_valid && load_count_q < load_length;
+  wire load_overrun = ctl_perm_wr_valid && !(load_count_q < load_length);
+  wire commit_accept = ctl_perm_commit && load_count_q == load_length;
+  wire commit_refuse = ctl_perm_commit && load_count_q != load_length;
+  wire [PFD_BANKS-1:0] damaged = valid_q & (fwd_bad_q ^ inv_bad_q);
 
   // rebuild candidates, lowest bank first
   reg [PFD_BANKS-1:0] in_use;
@@ -154,7 +158,7 @@ module pfd_ilv_perm (
     if (gather_busy) begin
       in_use[gather_bank] = 1'b1;
     end
-    candidates = valid_q & (fwd_bad_q ^ inv_bad_q) & ~in_use;
+    candidates = damaged & ~in_use & rebuild_allow_q;
     if (ctl_perm_cfg_valid) begin
       candidates[ctl_perm_bank] = 1'b0;
     end
@@ -173,9 +177,11 @@ module pfd_ilv_perm (
   wire builder_idle = !build_active && !build_done && !load_pending;
 
   // A commit waits for every lane or gather already on its bank, because a stream started in the
-  // cycle of the PERM_COMMIT write was not yet held.
-  wire start_commit = builder_idle && commit_pending_q && !in_use[commit_bank_q];
-  wire start_rebuild = builder_idle && !commit_pending_q && |candidates;
+  // cycle of the PERM_COMMIT write was not yet held. While it is pending only its own bank may be
+  // rebuilt, and that rebuild goes first because the commit reads the forward direction.
+  wire start_commit = builder_idle && commit_pending_q && !in_use[commit_bank_q]
+      && !damaged[commit_bank_q];
+  wire start_rebuild = builder_idle && |candidates;
   wire cancel = ctl_perm_cfg_valid && build_active && !build_done_commit
       && build_bank == ctl_perm_bank;
 
@@ -187,7 +193,6 @@ module pfd_ilv_perm (
       .start_kind    (start_commit ? commit_kind_q : kind_q[rebuild_bank]),
       .start_dir     (start_commit ? DIR_INVERSE : !inv_bad_q[rebuild_bank]),
       .start_commit  (start_commit),
-      .start_count_ok(commit_count_ok_q),
       .cancel        (cancel),
       .active        (build_active),
       .bank          (build_bank),
@@ -223,7 +228,7 @@ module pfd_ilv_perm (
       commit_pending_q  <= 1'b0;
       commit_bank_q     <= {BANK_W{1'b0}};
       commit_kind_q     <= 1'b0;
-      commit_count_ok_q <= 1'b0;
+      rebuild_allow_q   <= {PFD_BANKS{1'b1}};
       fail_q            <= 1'b0;
     end else begin
       // damage to both directions invalidates the bank
@@ -231,9 +236,13 @@ module pfd_ilv_perm (
       fwd_bad_q <= fwd_bad_next & ~(fwd_bad_next & inv_bad_next);
       inv_bad_q <= inv_bad_next & ~(fwd_bad_next & inv_bad_next);
 
-      fail_q <= build_done && build_done_commit && !build_done_ok;
+      // a commit's build leaves both directions clean, because it started on an undamaged bank and
+      // rewrote the inverse
+      fail_q <= (build_done && build_done_commit && !build_done_ok) || commit_refuse;
       if (build_done && build_done_commit) begin
-        valid_q[build_done_bank] <= build_done_ok;
+        valid_q[build_done_bank]   <= build_done_ok;
+        fwd_bad_q[build_done_bank] <= 1'b0;
+        inv_bad_q[build_done_bank] <= 1'b0;
       end
       if (build_done && !build_done_commit) begin
         if (!build_done_ok) begin
@@ -255,8 +264,15 @@ module pfd_ilv_perm (
         load_bank_q              <= ctl_perm_bank;
         load_kind_q              <= ctl_perm_kind;
         load_count_q             <= {COUNT_W{1'b0}};
-      end else if (ctl_perm_wr_valid && load_count_q != {COUNT_W{1'b1}}) begin
-        load_count_q <= load_count_q + 1'b1;
+      end else begin
+        if (ctl_perm_wr_valid && load_count_q != {COUNT_W{1'b1}}) begin
+          load_count_q <= load_count_q + 1'b1;
+        end
+        if (load_overrun) begin
+          valid_q[load_bank_q]   <= 1'b0;
+          fwd_bad_q[load_bank_q] <= 1'b0;
+          inv_bad_q[load_bank_q] <= 1'b0;
+        end
       end
 
       // T is written a whole word at a time, after its sixteenth entry
@@ -264,13 +280,15 @@ module pfd_ilv_perm (
       load_flush_bank_q <= load_bank_q;
       load_flush_addr_q <= {1'b0, ctl_perm_waddr[POS_W-1:SLOT_W]};
 
-      if (ctl_perm_commit) begin
-        commit_pending_q  <= 1'b1;
-        commit_bank_q     <= load_bank_q;
-        commit_kind_q     <= load_kind_q;
-        commit_count_ok_q <= load_count_q == load_length;
+      // a commit with the wrong count is never pending
+      if (commit_accept) begin
+        commit_pending_q <= 1'b1;
+        commit_bank_q    <= load_bank_q;
+        commit_kind_q    <= load_kind_q;
+        rebuild_allow_q  <= {{(PFD_BANKS - 1) {1'b0}}, 1'b1} << load_bank_q;
       end else if (start_commit) begin
         commit_pending_q <= 1'b0;
+        rebuild_allow_q  <= {PFD_BANKS{1'b1}};
       end
     end
   end
@@ -450,7 +468,7 @@ module pfd_ilv_perm (
   // a bank waits while its rebuild is due or running, and while its commit keeps perm_busy high
   reg [PFD_BANKS-1:0] hold;
   always @* begin
-    hold = valid_q & (fwd_bad_q ^ inv_bad_q);
+    hold = damaged;
     if (commit_pending_q) begin
       hold[commit_bank_q] = 1'b1;
     end
