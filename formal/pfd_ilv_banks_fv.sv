@@ -139,14 +139,15 @@ module pfd_ilv_banks_fv (
     end
   end
 
-  // a table load is open from its PERM_CTRL or PERM_COMMIT write until a commit has built the bank,
-  // and a load of bank 0 is open after reset
+  // A table load is open from its PERM_CTRL write, or from a PERM_COMMIT with the full count, until
+  // a commit has built the bank, and a load of bank 0 is open after reset. A commit with another
+  // count fails at once and writes nothing.
   logic load_open;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_open <= 1'b1;
-    end else if (ctl_perm_cfg_valid || ctl_perm_commit) begin
+    end else if (ctl_perm_cfg_valid || u_perm.commit_accept) begin
       load_open <= 1'b1;
     end else if (u_perm.build_done && u_perm.build_done_commit && u_perm.build_done_ok) begin
       load_open <= 1'b0;
@@ -240,20 +241,36 @@ module pfd_ilv_banks_fv (
       assert (!(u_perm.commit_pending_q && u_perm.u_build.commit_q && (u_perm.build_active ||
           u_perm.build_done)));
       commit_count_in_step :
-      assert ((!(u_perm.commit_pending_q && u_perm.commit_count_ok_q) && !(u_perm.u_build.commit_q &&
-          (u_perm.build_active || (u_perm.build_done && u_perm.build_done_ok)))) ||
-          u_perm.load_count_q >= u_perm.load_length);
+      assert (!(u_perm.commit_pending_q || (u_perm.u_build.commit_q && (u_perm.build_active ||
+          u_perm.build_done))) || u_perm.load_count_q == u_perm.load_length);
       request_in_step :
       assert (!u_perm.stream_req_q || (walking[request_stream] &&
           pending[request_stream] && walk_bank[request_stream] == read_bank));
     end
   end
 
+  // A commit's build starts only on a bank with no damaged direction, because it reads the forward
+  // direction. Damage is marked only in a valid bank, and the load's bank is valid only while the
+  // load holds exactly the table length, so a commit with any other count finds its bank invalid.
+  wire [PFD_BANKS-1:0] damage = u_perm.fwd_bad_q | u_perm.inv_bad_q;
+
+  always @* begin
+    if (rst_n) begin
+      commit_start_undamaged :
+      assert (!u_perm.start_commit || !damage[u_perm.commit_bank_q]);
+      damage_in_valid_bank : assert ((damage & ~perm_valid) == '0);
+      damage_one_direction : assert ((u_perm.fwd_bad_q & u_perm.inv_bad_q) == '0);
+      load_valid_full : assert (!perm_valid[load_bank] || u_perm.load_count_q == u_perm.load_length);
+      rebuild_allow_in_step :
+      assert (u_perm.rebuild_allow_q == (u_perm.commit_pending_q ? 16'(1) << u_perm.commit_bank_q : '1));
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       cover (load_write && walking != '0);
-      cover (u_perm.start_commit && walking != '0);
       cover (u_perm.stream_req_q && load_open && walking[0] && walking[2]);
+      cover (perm_fail && !u_perm.build_active && !u_perm.build_done && walking != '0);
     end
   end
 

@@ -7,6 +7,12 @@ module pfd_ilv_banks_props (
     input logic        commit,
     input logic        perm_busy,
     input logic [ 3:0] load_bank,
+    input logic [11:0] load_count,
+    input logic [11:0] load_length,
+    input logic [15:0] valid,
+    input logic [15:0] fwd_bad,
+    input logic [15:0] inv_bad,
+    input logic        commit_start,
     input logic        commit_pending,
     input logic [ 3:0] commit_bank,
     input logic        build_start,
@@ -49,14 +55,14 @@ module pfd_ilv_banks_props (
     end
   end
 
-  // a table load is open from its PERM_CTRL or PERM_COMMIT write until a commit has built the bank,
-  // and a load of bank 0 is open after reset
+  // a table load is open from its PERM_CTRL write, or from a PERM_COMMIT with the full count, until
+  // a commit has built the bank, and a load of bank 0 is open after reset
   logic load_open;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_open <= 1'b1;
-    end else if (cfg_valid || commit) begin
+    end else if (cfg_valid || (commit && load_count == load_length)) begin
       load_open <= 1'b1;
     end else if (build_done && build_done_commit && build_done_ok) begin
       load_open <= 1'b0;
@@ -116,6 +122,19 @@ module pfd_ilv_banks_props (
       build_start |-> !walked[build_start_bank] && !started[build_start_bank])
   else $error("%m: build started on bank %0d while a stream reads it", $sampled(build_start_bank));
 
+  // a commit's build reads the forward direction, so it never starts on a damaged bank
+  commit_start_undamaged :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_start |-> !fwd_bad[commit_bank] && !inv_bad[commit_bank])
+  else $error("%m: commit build started on damaged bank %0d", $sampled(commit_bank));
+
+  damage_in_valid_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) ((fwd_bad | inv_bad) & ~valid) == '0)
+  else $error("%m: damage marked on invalid banks %h", $sampled((fwd_bad | inv_bad) & ~valid));
+
+  load_valid_full :
+  assert property (@(posedge clk) disable iff (!rst_n) valid[load_bank] |-> load_count == load_length)
+  else $error("%m: bank %0d valid with %0d entries loaded", $sampled(load_bank), $sampled(load_count));
+
   // a bank is written only while no stream walks it, so no read is displaced from its port
   bank_build_not_walked :
   assert property (@(posedge clk) disable iff (!rst_n) build_en |-> !walked[build_bank])
@@ -141,6 +160,12 @@ bind pfd_ilv_perm pfd_ilv_banks_props u_banks_props (
     .commit           (ctl_perm_commit),
     .perm_busy        (perm_busy),
     .load_bank        (load_bank_q),
+    .load_count       (load_count_q),
+    .load_length      (load_length),
+    .valid            (valid_q),
+    .fwd_bad          (fwd_bad_q),
+    .inv_bad          (inv_bad_q),
+    .commit_start     (start_commit),
     .commit_pending   (commit_pending_q),
     .commit_bank      (commit_bank_q),
     .build_start      (start_commit || start_rebuild),
