@@ -76,7 +76,8 @@ Weaknesses
 - Descriptor validation reads the banks' valid flags of the cycle before the push, so a push in the
   first cycle after a commit ends is INVALID.
 - A job that names a bank whose commit is pending or building waits for the build, so a commit
-  that waits behind a rebuild delays it by up to about two build times. A commit in turn waits for
+  that waits behind a rebuild of another bank and then behind a rebuild of its own bank delays it by
+  up to about three build times. A commit in turn waits for
   a lane or gather that still reads its bank. The banks proof shows that no stream starts on a bank
   with a commit pending or building and that no build starts on a bank that a stream reads, with no
   assumption on when the commit arrives.
