@@ -255,18 +255,18 @@ position carried by channel position ``m``. The commit builds the inverse table,
 cycles for a bit table and 2,180 for a symbol table, and sets the bank's valid flag only if the
 entries form a permutation of the table's length. Otherwise IRQ_STATUS bit 5 is set when the build
 ends and the bank is left invalid, also when it was valid before the commit. A commit is pending
-from its PERM_COMMIT write until its build ends, and STATUS bit 16 shows it.
+from its PERM_COMMIT write until its build ends, and STATUS bit 16 shows it. A write to PERM_CTRL,
+PERM_DATA or PERM_COMMIT is refused with SLVERR and IRQ_STATUS bit 2 when it concerns a bank named
+by a queued or active job, or when a commit is pending. The same applies to TRELLIS_DATA writes to a
+table that a queued or active job uses. Reads of TRELLIS_DATA return the entry at TRELLIS_ADDR.
 
 The load counts the PERM_DATA writes accepted since the last PERM_CTRL. A PERM_DATA write after the
 count has reached the table length is accepted with OKAY, its entry is dropped, and the bank of
 PERM_CTRL loses its valid flag in PERM_VALID as a PERM_CTRL write would clear it. A job that names
-the bank and is pushed after that write is INVALID. A PERM_COMMIT whose count differs from the
-table length fails at once. It completes with OKAY, builds nothing, is never pending (STATUS bit 16
-is not seen set for it) and does not wait for a rebuild or build in progress. IRQ_STATUS bit 5 is
-set within 4 cycles of its write response, and the bank stays invalid. A write to PERM_CTRL, PERM_DATA or PERM_COMMIT is refused with SLVERR and IRQ_STATUS
-bit 2 when it concerns a bank named by a queued or active job, or when a commit is pending. The
-same applies to TRELLIS_DATA writes to a table that a queued or active job uses. Reads of
-TRELLIS_DATA return the entry at TRELLIS_ADDR.
+the bank and is pushed after that write is INVALID. A PERM_COMMIT whose count differs from the table
+length fails at once. It completes with OKAY, builds nothing, is never pending (STATUS bit 16 is not
+seen set for it) and does not wait for a rebuild or build in progress. IRQ_STATUS bit 5 is set
+within 4 cycles of its write response, and the bank stays invalid.
 
 No decoder pass or feedback gather starts on a bank from the cycle after a PERM_COMMIT of it until
 its build ends, and the build starts only when no pass or gather reads the bank. A pass or gather

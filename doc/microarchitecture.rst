@@ -1248,14 +1248,14 @@ the commit, because the commit's build reads the forward direction and would fai
 The commit stays pending and the bank held during that rebuild, and the commit's build starts when
 the rebuild has ended and no lane or gather is in use on the bank. A commit's build therefore never
 starts on a bank with a damaged direction. The end of a commit's build clears both damage flags of
-its bank. This drops a mark left by a read of the old inverse direction that was still returning
-when the build started, because the build has rewritten that direction.
+its bank. A parity error on the build's own read of the forward direction of a valid bank marks
+that direction and fails the commit, and the commit's end then clears the mark with the valid flag.
 
-The load writes only a bank that no queued or active job names. It never writes the bank under
-build either, because a rebuilt bank is valid and the load of a valid bank has taken its full count,
-so further entries are dropped (and clear the valid flag, as above). Banks have ports of their own, and the builder and the load have
-separate write data, so a load runs during a rebuild of another bank and a build runs while jobs
-read other banks.
+The load writes only a bank that no queued or active job names. It never writes the bank under build
+either, because a rebuilt bank is valid and the load of a valid bank has taken its full count, so
+further entries are dropped (and clear the valid flag, as above). Banks have ports of their own, and
+the builder and the load have separate write data, so a load runs during a rebuild of another bank
+and a build runs while jobs read other banks.
 
 A read with a parity error pulses ``ilv_perr``. In a valid bank it marks the direction that holds
 the word as damaged. A bank with one damaged direction is rebuilt from the other by the same
@@ -1265,14 +1265,14 @@ so does a rebuild that fails its check. A failed rebuild has already written mos
 destination words with fresh parity, so the bank's contents are wrong but read back clean.
 
 A rebuild does not raise ``ilv_perm_busy``, so ``pfd_ctl`` accepts table writes during it under its
-usual rules. It raises ``ilv_perm_rebuild`` instead, from its start until the cycle of its end,
-and ``ilv_build_bank`` names its bank, which STATUS shows. A PERM_COMMIT that arrives during a
-rebuild is kept pending, and its build starts in the cycle after the rebuild ends unless a lane or
-gather is still in use on the committed bank, in which case it starts in the cycle after that lane
-or gather goes idle, or unless a rebuild of the committed bank is due, which then starts first. Until the rebuild ends the commit is shown with the rebuild's bank, and from
-then on with its own bank. A ``PERM_CTRL`` to the bank under rebuild stops the
-rebuild and clears the bank's flags. ``pfd_ctl`` accepts that write only when no job names the
-bank.
+usual rules. It raises ``ilv_perm_rebuild`` instead, from its start until the cycle of its end, and
+``ilv_build_bank`` names its bank, which STATUS shows. A PERM_COMMIT that arrives during a rebuild
+is kept pending, and its build starts in the cycle after the rebuild ends unless a lane or gather is
+still in use on the committed bank, in which case it starts in the cycle after that lane or gather
+goes idle, or unless a rebuild of the committed bank is due, which then starts first. Until the
+rebuild ends the commit is shown with the rebuild's bank, and from then on with its own bank. A
+``PERM_CTRL`` to the bank under rebuild stops the rebuild and clears the bank's flags. ``pfd_ctl``
+accepts that write only when no job names the bank.
 
 A lane or gather that starts on a bank whose valid flag is clear still walks the table, but it sends
 zero metrics or zero soft values and pulses ``ilv_perr`` two cycles after its start. This covers a
