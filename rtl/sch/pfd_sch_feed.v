@@ -35,11 +35,18 @@ module pfd_sch_feed (
 
   `include "pfd_defs.vh"
 
+  parameter integer USERS = PFD_NU;
+  parameter integer CONTEXT_LATENCY = PFD_MAP_CTX_LATENCY;
+
+  localparam integer VAR_BUS_W = USERS * PFD_VAR_W;
+  localparam integer Q0_BUS_W = USERS * PFD_GAIN_W;
+  localparam integer SH_BUS_W = USERS * PFD_SHIFT_W;
+
   localparam integer USER_W = 3;
   localparam integer BANK_W = 4;
   localparam integer AGE_W = 5;
 
-  localparam [AGE_W-1:0] CONTEXT_WAIT = PFD_MAP_CTX_LATENCY[AGE_W-1:0];
+  localparam [AGE_W-1:0] CONTEXT_WAIT = CONTEXT_LATENCY[AGE_W-1:0];
 
   // inverse feed states
   localparam [2:0] F_IDLE = 3'd0;
@@ -61,10 +68,10 @@ module pfd_sch_feed (
   input wire clear;
   input wire pass_start;
   input wire job_end;
-  input wire [PFD_NU-1:0] next_running;
-  input wire [PFD_VAR_BUS_W-1:0] var_bus;
-  input wire [PFD_Q0_BUS_W-1:0] q0_bus;
-  input wire [PFD_SH_BUS_W-1:0] sh_bus;
+  input wire [USERS-1:0] next_running;
+  input wire [VAR_BUS_W-1:0] var_bus;
+  input wire [Q0_BUS_W-1:0] q0_bus;
+  input wire [SH_BUS_W-1:0] sh_bus;
   input wire q0_seen;
   input wire sh_seen;
   output reg sch_ctx_valid;
@@ -89,11 +96,11 @@ module pfd_sch_feed (
   output wire feed_done;
 
   function [USER_W-1:0] lowest_user;
-    input [PFD_NU-1:0] mask;
+    input [USERS-1:0] mask;
     integer position;
     begin
       lowest_user = {USER_W{1'b0}};
-      for (position = PFD_NU - 1; position >= 0; position = position - 1) begin
+      for (position = USERS - 1; position >= 0; position = position - 1) begin
         if (mask[position]) begin
           lowest_user = position[USER_W-1:0];
         end
@@ -102,12 +109,12 @@ module pfd_sch_feed (
   endfunction
 
   // descriptor fields of the head job
-  reg [PFD_NU*BANK_W-1:0] job_banks;
-  reg [PFD_NU-1:0] job_modes;
+  reg [USERS*BANK_W-1:0] job_banks;
+  reg [USERS-1:0] job_modes;
   integer user;
 
   always @* begin
-    for (user = 0; user < PFD_NU; user = user + 1) begin
+    for (user = 0; user < USERS; user = user + 1) begin
       job_banks[user*BANK_W+:BANK_W] = head_desc[PFD_D_USER0+user*PFD_D_USER_W+PFD_D_U_BANK+:BANK_W];
       job_modes[user] = head_desc[PFD_D_USER0+user*PFD_D_USER_W+PFD_D_U_MODE];
     end
@@ -117,7 +124,7 @@ module pfd_sch_feed (
   reg [1:0] ctx_state_q;
 
   // contexts for the time pass, first iterating user first
-  reg [PFD_NU-1:0] ctx_left_q;
+  reg [USERS-1:0] ctx_left_q;
   reg [AGE_W-1:0] ctx_age_q;
   reg ctx_started_q;
   wire [USER_W-1:0] ctx_pick = lowest_user(ctx_left_q);
@@ -125,7 +132,7 @@ module pfd_sch_feed (
   wire ctx_ready = ctx_started_q && (ctx_age_q >= CONTEXT_WAIT);
 
   // inverse feed and lane assignment in user order
-  reg [PFD_NU-1:0] feed_left_q;
+  reg [USERS-1:0] feed_left_q;
   reg [USER_W-1:0] stream_user_q;
   wire assigning = (feed_q == F_FIRST) || (feed_q == F_ASSIGN);
   wire assign_take = assigning && ilv_assign_ready && !clear;
@@ -137,7 +144,7 @@ module pfd_sch_feed (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_state_q   <= C_IDLE;
-      ctx_left_q    <= {PFD_NU{1'b0}};
+      ctx_left_q    <= {USERS{1'b0}};
       ctx_age_q     <= {AGE_W{1'b0}};
       ctx_started_q <= 1'b0;
       sch_ctx_valid <= 1'b0;
@@ -153,7 +160,7 @@ module pfd_sch_feed (
       end
       if (clear) begin
         ctx_state_q   <= C_IDLE;
-        ctx_left_q    <= {PFD_NU{1'b0}};
+        ctx_left_q    <= {USERS{1'b0}};
         ctx_age_q     <= {AGE_W{1'b0}};
         ctx_started_q <= 1'b0;
       end else if (pass_start) begin
@@ -171,7 +178,7 @@ module pfd_sch_feed (
           C_LOAD: begin
             ctx_started_q <= 1'b1;
             ctx_left_q[ctx_pick] <= 1'b0;
-            if (ctx_left_q == ({{(PFD_NU - 1) {1'b0}}, 1'b1} << ctx_pick)) begin
+            if (ctx_left_q == ({{(USERS - 1) {1'b0}}, 1'b1} << ctx_pick)) begin
               ctx_state_q <= C_IDLE;
             end
           end
@@ -193,7 +200,7 @@ module pfd_sch_feed (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       feed_q          <= F_IDLE;
-      feed_left_q     <= {PFD_NU{1'b0}};
+      feed_left_q     <= {USERS{1'b0}};
       stream_user_q   <= {USER_W{1'b0}};
       sch_assign_user <= {USER_W{1'b0}};
       sch_assign_lane <= 1'b0;
@@ -202,10 +209,10 @@ module pfd_sch_feed (
     end else begin
       if (clear) begin
         feed_q      <= F_IDLE;
-        feed_left_q <= {PFD_NU{1'b0}};
+        feed_left_q <= {USERS{1'b0}};
       end else if (pass_start) begin
         feed_q          <= F_FIRST;
-        feed_left_q     <= next_running & ~({{(PFD_NU - 1) {1'b0}}, 1'b1} << first_user);
+        feed_left_q     <= next_running & ~({{(USERS - 1) {1'b0}}, 1'b1} << first_user);
         stream_user_q   <= first_user;
         sch_assign_user <= first_user;
         sch_assign_lane <= 1'b0;
@@ -224,7 +231,7 @@ module pfd_sch_feed (
             end
           end
           F_NEXT: begin
-            if (feed_left_q == {PFD_NU{1'b0}}) begin
+            if (feed_left_q == {USERS{1'b0}}) begin
               feed_q <= F_DONE;
             end else begin
               feed_q <= F_ASSIGN;

@@ -51,6 +51,12 @@ module pfd_sch_iter (
 
   `include "pfd_defs.vh"
 
+  parameter integer USERS = PFD_NU;
+
+  localparam integer VAR_BUS_W = USERS * PFD_VAR_W;
+  localparam integer Q0_BUS_W = USERS * PFD_GAIN_W;
+  localparam integer SH_BUS_W = USERS * PFD_SHIFT_W;
+
   localparam integer USER_W = 3;
   localparam integer SHIFT_W = 4;
   localparam integer ITER_W = 4;
@@ -76,9 +82,9 @@ module pfd_sch_iter (
   input wire slv_out_valid;
   input wire [2:0] slv_out_clamps;
   input wire slv_q0_valid;
-  input wire [PFD_Q0_BUS_W-1:0] slv_q0;
+  input wire [Q0_BUS_W-1:0] slv_q0;
   input wire ic_sh_valid;
-  input wire [PFD_SH_BUS_W-1:0] ic_sh;
+  input wire [SH_BUS_W-1:0] ic_sh;
   output wire q0_seen;
   output wire sh_seen;
   input wire [LANES-1:0] map_var_valid;
@@ -96,25 +102,25 @@ module pfd_sch_iter (
   output reg [LANES-1:0] sch_rel_valid;
   output reg [LANES-1:0] sch_rel_send;
   output reg [LANES*PFD_BITS_W-1:0] sch_rel_header;
-  output wire [PFD_NU-1:0] next_running;
+  output wire [USERS-1:0] next_running;
   output wire any_continue;
   output wire all_decided;
   output wire all_gathered;
-  output wire [PFD_VAR_BUS_W-1:0] var_bus;
-  output wire [PFD_NU*SHIFT_W-1:0] sv_bus;
-  output wire [PFD_Q0_BUS_W-1:0] q0_bus;
-  output wire [PFD_SH_BUS_W-1:0] sh_bus;
-  output wire [PFD_NU-1:0] fb;
-  output wire [PFD_NU-1:0] crc_ok;
-  output wire [PFD_NU*ITER_W-1:0] iters;
+  output wire [VAR_BUS_W-1:0] var_bus;
+  output wire [USERS*SHIFT_W-1:0] sv_bus;
+  output wire [Q0_BUS_W-1:0] q0_bus;
+  output wire [SH_BUS_W-1:0] sh_bus;
+  output wire [USERS-1:0] fb;
+  output wire [USERS-1:0] crc_ok;
+  output wire [USERS*ITER_W-1:0] iters;
   output wire [PIVOTS_W-1:0] pivots;
 
   function [USER_W-1:0] lowest_user;
-    input [PFD_NU-1:0] mask;
+    input [USERS-1:0] mask;
     integer position;
     begin
       lowest_user = {USER_W{1'b0}};
-      for (position = PFD_NU - 1; position >= 0; position = position - 1) begin
+      for (position = USERS - 1; position >= 0; position = position - 1) begin
         if (mask[position]) begin
           lowest_user = position[USER_W-1:0];
         end
@@ -144,35 +150,35 @@ module pfd_sch_iter (
 
   // descriptor fields of the head job
   wire [PFD_TAG_W-1:0] job_tag = head_desc[PFD_D_TAG+:PFD_TAG_W];
-  wire [PFD_NU-1:0] job_users = head_desc[PFD_D_USERS+:PFD_NU];
-  reg [PFD_NU*CAP_W-1:0] job_caps;
-  reg [PFD_NU-1:0] job_modes;
+  wire [USERS-1:0] job_users = head_desc[PFD_D_USERS+:USERS];
+  reg [USERS*CAP_W-1:0] job_caps;
+  reg [USERS-1:0] job_modes;
   integer user;
 
   always @* begin
-    for (user = 0; user < PFD_NU; user = user + 1) begin
+    for (user = 0; user < USERS; user = user + 1) begin
       job_caps[user*CAP_W+:CAP_W] = head_desc[PFD_D_USER0+user*PFD_D_USER_W+PFD_D_U_CAP+:CAP_W];
       job_modes[user] = head_desc[PFD_D_USER0+user*PFD_D_USER_W+PFD_D_U_MODE];
     end
   end
 
   // per-user state
-  reg [PFD_VAR_BUS_W-1:0] var_q;
-  reg [PFD_VAR_BUS_W-1:0] var_new_q;
-  reg [PFD_NU*SHIFT_W-1:0] sv_q;
-  reg [PFD_NU*SHIFT_W-1:0] sv_new_q;
-  reg [PFD_Q0_BUS_W-1:0] q0_q;
-  reg [PFD_SH_BUS_W-1:0] sh_q;
-  reg [PFD_NU*ITER_W-1:0] iters_q;
-  reg [PFD_NU-1:0] fb_q;
-  reg [PFD_NU-1:0] released_q;
-  reg [PFD_NU-1:0] crc_ok_q;
-  reg [PFD_NU-1:0] running_q;
-  reg [PFD_NU-1:0] decided_q;
-  reg [PFD_NU-1:0] continue_q;
-  reg [PFD_NU-1:0] var_ready_q;
-  reg [PFD_NU-1:0] issued_q;
-  reg [PFD_NU-1:0] gathered_q;
+  reg [VAR_BUS_W-1:0] var_q;
+  reg [VAR_BUS_W-1:0] var_new_q;
+  reg [USERS*SHIFT_W-1:0] sv_q;
+  reg [USERS*SHIFT_W-1:0] sv_new_q;
+  reg [Q0_BUS_W-1:0] q0_q;
+  reg [SH_BUS_W-1:0] sh_q;
+  reg [USERS*ITER_W-1:0] iters_q;
+  reg [USERS-1:0] fb_q;
+  reg [USERS-1:0] released_q;
+  reg [USERS-1:0] crc_ok_q;
+  reg [USERS-1:0] running_q;
+  reg [USERS-1:0] decided_q;
+  reg [USERS-1:0] continue_q;
+  reg [USERS-1:0] var_ready_q;
+  reg [USERS-1:0] issued_q;
+  reg [USERS-1:0] gathered_q;
   reg q0_seen_q;
   reg sh_seen_q;
   reg [PIVOTS_W-1:0] pivots_q;
@@ -184,20 +190,20 @@ module pfd_sch_iter (
 
   // feedback gathers. A decided user is gathered at once while any user of the iteration may still
   // go on, because pfd_ilv reuses its soft-value buffer two users later on the lane.
-  reg [PFD_NU-1:0] may_continue;
+  reg [USERS-1:0] may_continue;
 
   assign any_continue = |continue_q;
 
   always @* begin
-    for (user = 0; user < PFD_NU; user = user + 1) begin
+    for (user = 0; user < USERS; user = user + 1) begin
       may_continue[user] = running_q[user] && !decided_q[user] &&
           (job_caps[user*CAP_W+:CAP_W] > iteration);
     end
   end
 
   wire gather_wanted = any_continue || (|may_continue);
-  wire [PFD_NU-1:0] gather_pending = decided_q & var_ready_q & ~issued_q &
-      (continue_q | {PFD_NU{gather_wanted}});
+  wire [USERS-1:0] gather_pending = decided_q & var_ready_q & ~issued_q &
+      (continue_q | {USERS{gather_wanted}});
   wire [USER_W-1:0] gather_pick = lowest_user(gather_pending);
 
   // pfd_ilv takes a gather while another runs, and the forward engine starts each one when it is
@@ -216,8 +222,8 @@ module pfd_sch_iter (
   // gains, shifts and pivot clamps of the pass
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      q0_q      <= {PFD_Q0_BUS_W{1'b0}};
-      sh_q      <= {PFD_SH_BUS_W{1'b0}};
+      q0_q      <= {Q0_BUS_W{1'b0}};
+      sh_q      <= {SH_BUS_W{1'b0}};
       q0_seen_q <= 1'b0;
       sh_seen_q <= 1'b0;
       pivots_q  <= {PIVOTS_W{1'b0}};
@@ -297,42 +303,42 @@ module pfd_sch_iter (
   // user state across iterations
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      var_q       <= {PFD_VAR_BUS_W{1'b0}};
-      var_new_q   <= {PFD_VAR_BUS_W{1'b0}};
-      sv_q        <= {(PFD_NU * SHIFT_W) {1'b0}};
-      sv_new_q    <= {(PFD_NU * SHIFT_W) {1'b0}};
-      iters_q     <= {(PFD_NU * ITER_W) {1'b0}};
-      fb_q        <= {PFD_NU{1'b0}};
-      released_q  <= {PFD_NU{1'b0}};
-      crc_ok_q    <= {PFD_NU{1'b0}};
-      running_q   <= {PFD_NU{1'b0}};
-      decided_q   <= {PFD_NU{1'b0}};
-      continue_q  <= {PFD_NU{1'b0}};
-      var_ready_q <= {PFD_NU{1'b0}};
-      issued_q    <= {PFD_NU{1'b0}};
-      gathered_q  <= {PFD_NU{1'b0}};
+      var_q       <= {VAR_BUS_W{1'b0}};
+      var_new_q   <= {VAR_BUS_W{1'b0}};
+      sv_q        <= {(USERS * SHIFT_W) {1'b0}};
+      sv_new_q    <= {(USERS * SHIFT_W) {1'b0}};
+      iters_q     <= {(USERS * ITER_W) {1'b0}};
+      fb_q        <= {USERS{1'b0}};
+      released_q  <= {USERS{1'b0}};
+      crc_ok_q    <= {USERS{1'b0}};
+      running_q   <= {USERS{1'b0}};
+      decided_q   <= {USERS{1'b0}};
+      continue_q  <= {USERS{1'b0}};
+      var_ready_q <= {USERS{1'b0}};
+      issued_q    <= {USERS{1'b0}};
+      gathered_q  <= {USERS{1'b0}};
     end else begin
       if (job_begin) begin
-        for (user = 0; user < PFD_NU; user = user + 1) begin
+        for (user = 0; user < USERS; user = user + 1) begin
           var_q[user*PFD_VAR_W+:PFD_VAR_W] <= job_users[user] ? VAR_ONE : {PFD_VAR_W{1'b0}};
         end
-        sv_q       <= {(PFD_NU * SHIFT_W) {1'b0}};
-        iters_q    <= {(PFD_NU * ITER_W) {1'b0}};
-        fb_q       <= {PFD_NU{1'b0}};
-        released_q <= {PFD_NU{1'b0}};
-        crc_ok_q   <= {PFD_NU{1'b0}};
-        running_q  <= {PFD_NU{1'b0}};
-        decided_q  <= {PFD_NU{1'b0}};
-        continue_q <= {PFD_NU{1'b0}};
+        sv_q       <= {(USERS * SHIFT_W) {1'b0}};
+        iters_q    <= {(USERS * ITER_W) {1'b0}};
+        fb_q       <= {USERS{1'b0}};
+        released_q <= {USERS{1'b0}};
+        crc_ok_q   <= {USERS{1'b0}};
+        running_q  <= {USERS{1'b0}};
+        decided_q  <= {USERS{1'b0}};
+        continue_q <= {USERS{1'b0}};
       end
 
       if (pass_start) begin
         running_q   <= next_running;
-        decided_q   <= {PFD_NU{1'b0}};
-        continue_q  <= {PFD_NU{1'b0}};
-        var_ready_q <= {PFD_NU{1'b0}};
-        issued_q    <= {PFD_NU{1'b0}};
-        gathered_q  <= {PFD_NU{1'b0}};
+        decided_q   <= {USERS{1'b0}};
+        continue_q  <= {USERS{1'b0}};
+        var_ready_q <= {USERS{1'b0}};
+        issued_q    <= {USERS{1'b0}};
+        gathered_q  <= {USERS{1'b0}};
       end
 
       for (lane = 0; lane < LANES; lane = lane + 1) begin
@@ -365,12 +371,12 @@ module pfd_sch_iter (
 
       // flushed job
       if (clear) begin
-        running_q   <= {PFD_NU{1'b0}};
-        decided_q   <= {PFD_NU{1'b0}};
-        continue_q  <= {PFD_NU{1'b0}};
-        var_ready_q <= {PFD_NU{1'b0}};
-        issued_q    <= {PFD_NU{1'b0}};
-        gathered_q  <= {PFD_NU{1'b0}};
+        running_q   <= {USERS{1'b0}};
+        decided_q   <= {USERS{1'b0}};
+        continue_q  <= {USERS{1'b0}};
+        var_ready_q <= {USERS{1'b0}};
+        issued_q    <= {USERS{1'b0}};
+        gathered_q  <= {USERS{1'b0}};
       end
     end
   end

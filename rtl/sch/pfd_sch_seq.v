@@ -94,6 +94,14 @@ module pfd_sch_seq (
 
   `include "pfd_defs.vh"
 
+  // reduced sizes for the completion time proof
+  parameter integer USERS = PFD_NU;
+  parameter integer CONTEXT_LATENCY = PFD_MAP_CTX_LATENCY;
+
+  localparam integer VAR_BUS_W = USERS * PFD_VAR_W;
+  localparam integer Q0_BUS_W = USERS * PFD_GAIN_W;
+  localparam integer SH_BUS_W = USERS * PFD_SHIFT_W;
+
   localparam integer USER_W = 3;
   localparam integer CODE_W = 4;
   localparam integer SHIFT_W = 4;
@@ -138,8 +146,8 @@ module pfd_sch_seq (
   output wire head_slot_release;
   output wire head_finish;
   output wire [CODE_W-1:0] finish_code;
-  output wire [PFD_NU-1:0] finish_crc;
-  output wire [PFD_NU*ITER_W-1:0] finish_iters;
+  output wire [USERS-1:0] finish_crc;
+  output wire [USERS*ITER_W-1:0] finish_iters;
   output wire [PIVOTS_W-1:0] finish_pivots;
   input wire [2*PFD_N0_W-1:0] slot_n0;
   input wire [2*PFD_EH_W-1:0] slot_eh;
@@ -152,24 +160,24 @@ module pfd_sch_seq (
   output wire [STREAM_W-1:0] fwd_push_stream;
   input wire [PFD_NA-1:0] r_complete;
   output wire pass_start;
-  output wire [PFD_NU-1:0] pass_users;
+  output wire [USERS-1:0] pass_users;
   output wire [PFD_NA-1:0] pass_ants;
-  output wire [PFD_NU-1:0] pass_fb;
+  output wire [USERS-1:0] pass_fb;
   input wire pass_busy;
-  output reg [PFD_NU-1:0] sch_pass_users;
+  output reg [USERS-1:0] sch_pass_users;
   output reg [PFD_NA-1:0] sch_pass_ants;
   output reg [PFD_N0_W-1:0] sch_pass_n0;
-  output reg [PFD_VAR_BUS_W-1:0] sch_pass_var;
-  output reg [PFD_NU-1:0] sch_pass_fb;
+  output reg [VAR_BUS_W-1:0] sch_pass_var;
+  output reg [USERS-1:0] sch_pass_fb;
   output reg [PFD_EH_W-1:0] sch_pass_eh;
   output reg [SHIFT_W-1:0] sch_pass_s;
-  output reg [PFD_NU*SHIFT_W-1:0] sch_pass_sv;
+  output reg [USERS*SHIFT_W-1:0] sch_pass_sv;
   input wire slv_out_valid;
   input wire [2:0] slv_out_clamps;
   input wire slv_q0_valid;
-  input wire [PFD_Q0_BUS_W-1:0] slv_q0;
+  input wire [Q0_BUS_W-1:0] slv_q0;
   input wire ic_sh_valid;
-  input wire [PFD_SH_BUS_W-1:0] ic_sh;
+  input wire [SH_BUS_W-1:0] ic_sh;
   output wire [USER_W-1:0] inv_stream_user;
   input wire inv_hold;
   output wire inv_hold_release;
@@ -177,9 +185,9 @@ module pfd_sch_seq (
   output wire [USER_W-1:0] inv_read_user;
   input wire inv_read_busy;
   input wire inv_last_ok;
-  output wire [PFD_SH_BUS_W-1:0] sh_bus;
-  output wire [PFD_Q0_BUS_W-1:0] q0_bus;
-  output wire [PFD_NU-1:0] fb;
+  output wire [SH_BUS_W-1:0] sh_bus;
+  output wire [Q0_BUS_W-1:0] q0_bus;
+  output wire [USERS-1:0] fb;
   output wire sch_ctx_valid;
   output wire [USER_W-1:0] sch_ctx_user;
   output wire sch_ctx_mode;
@@ -230,7 +238,7 @@ module pfd_sch_seq (
   endfunction
 
   // descriptor fields of the head job
-  wire [PFD_NU-1:0] job_users = head_desc[PFD_D_USERS+:PFD_NU];
+  wire [USERS-1:0] job_users = head_desc[PFD_D_USERS+:USERS];
   wire [PFD_NA-1:0] job_ants = head_desc[PFD_D_ANTS+:PFD_NA];
 
   reg [2:0] proc_q;
@@ -250,14 +258,14 @@ module pfd_sch_seq (
   wire soft_idle;
   wire q0_seen;
   wire sh_seen;
-  wire [PFD_NU-1:0] next_running;
+  wire [USERS-1:0] next_running;
   wire any_continue;
   wire all_decided;
   wire all_gathered;
-  wire [PFD_VAR_BUS_W-1:0] var_bus;
-  wire [PFD_NU*SHIFT_W-1:0] sv_bus;
-  wire [PFD_NU-1:0] crc_ok;
-  wire [PFD_NU*ITER_W-1:0] iters;
+  wire [VAR_BUS_W-1:0] var_bus;
+  wire [USERS*SHIFT_W-1:0] sv_bus;
+  wire [USERS-1:0] crc_ok;
+  wire [USERS*ITER_W-1:0] iters;
   wire [PIVOTS_W-1:0] pivots;
   wire feed_done;
 
@@ -440,14 +448,14 @@ module pfd_sch_seq (
   // pass configuration, stable during the pass
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sch_pass_users <= {PFD_NU{1'b0}};
+      sch_pass_users <= {USERS{1'b0}};
       sch_pass_ants  <= {PFD_NA{1'b0}};
       sch_pass_n0    <= {PFD_N0_W{1'b0}};
-      sch_pass_var   <= {PFD_VAR_BUS_W{1'b0}};
-      sch_pass_fb    <= {PFD_NU{1'b0}};
+      sch_pass_var   <= {VAR_BUS_W{1'b0}};
+      sch_pass_fb    <= {USERS{1'b0}};
       sch_pass_eh    <= {PFD_EH_W{1'b0}};
       sch_pass_s     <= {SHIFT_W{1'b0}};
-      sch_pass_sv    <= {(PFD_NU * SHIFT_W) {1'b0}};
+      sch_pass_sv    <= {(USERS * SHIFT_W) {1'b0}};
     end else if (pass_start) begin
       sch_pass_users <= job_users;
       sch_pass_ants  <= job_ants;
@@ -461,7 +469,9 @@ module pfd_sch_seq (
   end
 
   // user state, gathers and release decisions
-  pfd_sch_iter u_iter (
+  pfd_sch_iter #(
+      .USERS(USERS)
+  ) u_iter (
       .clk             (clk),
       .rst_n           (rst_n),
       .head_desc       (head_desc),
@@ -513,7 +523,10 @@ module pfd_sch_seq (
   );
 
   // contexts, lane assignments and the inverse engine's input
-  pfd_sch_feed u_feed (
+  pfd_sch_feed #(
+      .USERS          (USERS),
+      .CONTEXT_LATENCY(CONTEXT_LATENCY)
+  ) u_feed (
       .clk             (clk),
       .rst_n           (rst_n),
       .head_desc       (head_desc),
@@ -564,8 +577,8 @@ module pfd_sch_seq (
   assign head_finish = (job_begin && !job_ok) || drain_finish || flush_end;
   assign finish_code = !finish_run ? head_code : fail_q ? fail_code_q :
       ((crc_ok & job_users) == job_users) ? CODE_OK : CODE_CRC;
-  assign finish_crc = finish_run ? crc_ok : {PFD_NU{1'b0}};
-  assign finish_iters = finish_run ? iters : {(PFD_NU * ITER_W) {1'b0}};
+  assign finish_crc = finish_run ? crc_ok : {USERS{1'b0}};
+  assign finish_iters = finish_run ? iters : {(USERS * ITER_W) {1'b0}};
   assign finish_pivots = finish_run ? pivots : {PIVOTS_W{1'b0}};
   assign proc_clear = clear_q;
   assign busy_proc = running || (proc_q == P_HALT) || (proc_q == P_FLUSH);
