@@ -1065,3 +1065,539 @@ bind pfd_sch pfd_sch_flush_checker u_flush_checker (
     .sch_ctx_valid   (sch_ctx_valid),
     .sch_rel_valid   (sch_rel_valid)
 );
+
+// latency bounds of the engines around pfd_sch_seq, which the completion time proof assumes, and
+// the completion bound. A latency counts the cycles after its event in which m_axis_bits is not
+// stalled. The flush tests set engine_forced while they hold an engine net low on purpose.
+module pfd_sch_bound_props (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  bits_stall,
+    input logic                  job_begin,
+    input logic                  job_end,
+    input logic                  head_finish,
+    input logic [           2:0] proc_state,
+    input logic [           2:0] feed_state,
+    input logic                  feed_done,
+    input logic                  all_decided,
+    input logic [         116:0] head_desc,
+    input logic                  head_retired,
+    input logic                  proc_clear,
+    input logic                  sch_fwd_start,
+    input logic                  sch_fwd_src,
+    input logic                  fft_fwd_idle,
+    input logic                  pass_start,
+    input logic                  pass_busy,
+    input logic                  slv_q0_valid,
+    input logic                  ic_sh_valid,
+    input logic                  inv_hold,
+    input logic                  inv_hold_release,
+    input logic [           2:0] inv_stream_user,
+    input logic                  inv_read_start,
+    input logic [           2:0] inv_read_user,
+    input logic                  inv_read_busy,
+    input logic                  inv_last_ok,
+    input logic                  assigning,
+    input logic                  ilv_assign_ready,
+    input logic                  sch_gather_start,
+    input logic                  ilv_gather_valid,
+    input logic                  ilv_gather_last,
+    input logic [           1:0] dec_done_valid,
+    input logic [           5:0] dec_done_user,
+    input logic [           1:0] map_var_valid,
+    input logic [           5:0] map_var_user,
+    input logic                  dec_bits_idle,
+    input logic [           1:0] sch_rel_valid,
+    input logic                  sch_dec_drop
+);
+
+  `include "pfd_defs.vh"
+
+  // full-size latency bounds
+  localparam int LFwd = 600;
+  localparam int LPass = 3000;
+  localparam int LInv = 600;
+  localparam int LAssign = 800;
+  localparam int LDec = 3000;
+  localparam int LGather = 600;
+  localparam int LBits = 300;
+
+  bit engine_forced = 1'b0;
+
+  function automatic int unsigned older(input int unsigned age, input logic stall);
+    older = stall ? age : age + 1;
+  endfunction
+
+  wire soft_go = sch_fwd_start && sch_fwd_src;
+  wire gather_pop = ilv_gather_valid && ilv_gather_last;
+
+  // forward engine, pass, inverse engine, lane assignment and packet path
+  logic fwd_seen;
+  int unsigned fwd_age;
+  logic pass_seen;
+  int unsigned pass_age;
+  logic q0_got;
+  logic sh_got;
+  logic hold_done;
+  int unsigned last_wait;
+  logic read_seen;
+  int unsigned read_age;
+  int unsigned assign_wait;
+  logic bits_seen;
+  int unsigned bits_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_seen <= 1'b0;
+      fwd_age <= 0;
+      pass_seen <= 1'b0;
+      pass_age <= 0;
+      q0_got <= 1'b0;
+      sh_got <= 1'b0;
+      hold_done <= 1'b0;
+      last_wait <= 0;
+      read_seen <= 1'b0;
+      read_age <= 0;
+      assign_wait <= 0;
+      bits_seen <= 1'b0;
+      bits_age <= 0;
+    end else begin
+      fwd_seen <= !proc_clear && (fwd_seen || sch_fwd_start);
+      fwd_age <= sch_fwd_start ? 1 : older(fwd_age, bits_stall);
+      pass_seen <= !proc_clear && (pass_seen || pass_start);
+      pass_age <= pass_start ? 1 : older(pass_age, bits_stall);
+      q0_got <= !pass_start && (q0_got || slv_q0_valid);
+      sh_got <= !pass_start && (sh_got || ic_sh_valid);
+      hold_done <= !pass_start && (hold_done || inv_hold_release);
+      last_wait <= inv_last_ok ? 0 : older(last_wait, bits_stall);
+      read_seen <= !proc_clear && (read_seen || inv_read_start);
+      read_age <= inv_read_start ? 1 : older(read_age, bits_stall);
+      assign_wait <= (assigning && !ilv_assign_ready) ? older(assign_wait, bits_stall) : 0;
+      bits_seen <= bits_seen || sch_rel_valid != 2'b00 || sch_dec_drop;
+      bits_age <= (sch_rel_valid != 2'b00 || sch_dec_drop) ? 1 : older(bits_age, bits_stall);
+    end
+  end
+
+  // decoded users of the iteration
+  logic [PFD_NU-1:0] fed;
+  logic [PFD_NU-1:0] decided;
+  logic [PFD_NU-1:0] var_got;
+  int unsigned dec_age[PFD_NU];
+  logic [PFD_NU-1:0] done_now;
+  logic [PFD_NU-1:0] var_now;
+
+  always_comb begin
+    done_now = '0;
+    var_now  = '0;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (dec_done_valid[lane]) done_now[dec_done_user[lane*3+:3]] = 1'b1;
+      if (map_var_valid[lane]) var_now[map_var_user[lane*3+:3]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fed <= '0;
+      decided <= '0;
+      var_got <= '0;
+      for (int user = 0; user < PFD_NU; user++) dec_age[user] <= 0;
+    end else if (pass_start || job_begin || proc_clear) begin
+      fed <= '0;
+      decided <= '0;
+      var_got <= '0;
+    end else begin
+      decided <= decided | done_now;
+      var_got <= var_got | var_now;
+      for (int user = 0; user < PFD_NU; user++) begin
+        if ((inv_hold_release && inv_stream_user == 3'(user)) || (inv_read_start && inv_read_user == 3'(user))) begin
+          fed[user] <= 1'b1;
+          dec_age[user] <= 1;
+        end else begin
+          dec_age[user] <= older(dec_age[user], bits_stall);
+        end
+      end
+    end
+  end
+
+  // gathers handed out, and those the forward engine has started
+  int unsigned gather_started;
+  int unsigned gather_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gather_started <= 0;
+      gather_age <= 0;
+    end else if (proc_clear) begin
+      gather_started <= 0;
+    end else begin
+      gather_started <= gather_started + int'(soft_go) - int'(gather_pop);
+      gather_age <= (gather_pop || (soft_go && gather_started == 0)) ? 1 : older(gather_age, bits_stall);
+    end
+  end
+
+  // the latency bounds
+  wire check = !proc_clear && !engine_forced;
+
+  forward_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || !check) !fft_fwd_idle |-> fwd_seen && fwd_age <= LFwd)
+  else $error("%m: forward engine busy %0d cycles after its start", $sampled(fwd_age));
+
+  pass_ends :
+  assert property (@(posedge clk) disable iff (!rst_n || !check) pass_busy |-> pass_seen && pass_age <= LPass)
+  else $error("%m: pass busy %0d cycles after its start", $sampled(pass_age));
+
+  gains_come :
+  assert property (@(posedge clk) disable iff (!rst_n || !check)
+      pass_seen && pass_age >= LPass && !q0_got |-> slv_q0_valid)
+  else $error("%m: no gains %0d cycles after the pass start", LPass);
+
+  shifts_come :
+  assert property (@(posedge clk) disable iff (!rst_n || !check)
+      pass_seen && pass_age >= LPass && !sh_got |-> ic_sh_valid)
+  else $error("%m: no shifts %0d cycles after the pass start", LPass);
+
+  hold_comes :
+  assert property (@(posedge clk) disable iff (!rst_n || !check)
+      pass_seen && pass_age >= LPass && !hold_done |-> inv_hold)
+  else $error("%m: first user's last inverse beat not held %0d cycles after the pass start", LPass);
+
+  last_ok_comes :
+  assert property (@(posedge clk) disable iff (!rst_n || !check) !inv_last_ok |-> last_wait < LInv)
+  else $error("%m: inverse last beat blocked for %0d cycles", LInv);
+
+  read_ends :
+  assert property (@(posedge clk) disable iff (!rst_n || !check) inv_read_busy |-> read_seen && read_age <= LInv)
+  else $error("%m: inverse read busy %0d cycles after its start", $sampled(read_age));
+
+  assign_comes :
+  assert property (@(posedge clk) disable iff (!rst_n || !check) assigning && !ilv_assign_ready |-> assign_wait < LAssign)
+  else $error("%m: lane assignment waited %0d cycles", LAssign);
+
+  gather_ends :
+  assert property (@(posedge clk) disable iff (!rst_n || !check) gather_pop |-> gather_started != 0)
+  else $error("%m: gather ended before the forward engine started it");
+
+  gather_comes :
+  assert property (@(posedge clk) disable iff (!rst_n || !check) gather_started != 0 && gather_age >= LGather |-> gather_pop)
+  else $error("%m: gather not ended %0d cycles after its start", LGather);
+
+  bits_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || engine_forced) !dec_bits_idle |-> bits_seen && bits_age <= LBits)
+  else $error("%m: packets pending %0d cycles after the last decision", $sampled(bits_age));
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+    decision_of_fed :
+    assert property (@(posedge clk) disable iff (!rst_n || !check)
+        dec_done_valid[lane] |-> fed[dec_done_user[lane*3+:3]] && !decided[dec_done_user[lane*3+:3]])
+    else $error("%m: decision of user %0d that was not fed or is decided", $sampled(dec_done_user[lane*3+:3]));
+
+    variance_of_fed :
+    assert property (@(posedge clk) disable iff (!rst_n || !check)
+        map_var_valid[lane] |-> fed[map_var_user[lane*3+:3]] && !var_got[map_var_user[lane*3+:3]])
+    else $error("%m: variance of user %0d that was not fed or has one", $sampled(map_var_user[lane*3+:3]));
+  end
+
+  decision_once :
+  assert property (@(posedge clk) disable iff (!rst_n || !check)
+      dec_done_valid == 2'b11 |-> dec_done_user[2:0] != dec_done_user[5:3])
+  else $error("%m: two decisions of one user");
+
+  variance_once :
+  assert property (@(posedge clk) disable iff (!rst_n || !check)
+      map_var_valid == 2'b11 |-> map_var_user[2:0] != map_var_user[5:3])
+  else $error("%m: two variances of one user");
+
+  for (genvar user = 0; user < PFD_NU; user++) begin : g_user
+    decision_comes :
+    assert property (@(posedge clk) disable iff (!rst_n || !check)
+        fed[user] && !decided[user] && dec_age[user] >= LDec |-> done_now[user])
+    else $error("%m: user %0d not decided %0d cycles after its inverse input", user, LDec);
+
+    variance_comes :
+    assert property (@(posedge clk) disable iff (!rst_n || !check)
+        fed[user] && !var_got[user] && dec_age[user] >= LDec |-> var_now[user])
+    else $error("%m: no variance of user %0d %0d cycles after its inverse input", user, LDec);
+  end
+
+  // largest latencies seen, for the report at the end
+  int unsigned seen_fwd, seen_pass, seen_gains, seen_last, seen_read, seen_assign, seen_dec, seen_gather,
+      seen_bits;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_fwd <= 0;
+      seen_pass <= 0;
+      seen_gains <= 0;
+      seen_last <= 0;
+      seen_read <= 0;
+      seen_assign <= 0;
+      seen_dec <= 0;
+      seen_gather <= 0;
+      seen_bits <= 0;
+    end else if (check) begin
+      if (!fft_fwd_idle && fwd_age > seen_fwd) seen_fwd <= fwd_age;
+      if (pass_busy && pass_age > seen_pass) seen_pass <= pass_age;
+      if (((slv_q0_valid && !q0_got) || (ic_sh_valid && !sh_got) || (inv_hold && !hold_done)) &&
+          pass_age > seen_gains) seen_gains <= pass_age;
+      if (!inv_last_ok && last_wait + 1 > seen_last) seen_last <= last_wait + 1;
+      if (inv_read_busy && read_age > seen_read) seen_read <= read_age;
+      if (assigning && !ilv_assign_ready && assign_wait + 1 > seen_assign) seen_assign <= assign_wait + 1;
+      for (int user = 0; user < PFD_NU; user++) begin
+        if (fed[user] && ((done_now[user] && !decided[user]) || (var_now[user] && !var_got[user])) &&
+            dec_age[user] > seen_dec) seen_dec <= dec_age[user];
+      end
+      if (gather_pop && gather_age > seen_gather) seen_gather <= gather_age;
+    end
+    if (rst_n && !engine_forced && !dec_bits_idle && bits_age > seen_bits) seen_bits <= bits_age;
+  end
+
+  // bounds of the steps of a job and of the whole job, for its antennas, users and largest cap
+  localparam logic [2:0] StateIdle = 3'd0;
+  localparam logic [2:0] StateFront = 3'd1;
+  localparam logic [2:0] StateIter = 3'd2;
+  localparam logic [2:0] StateDrain = 3'd3;
+  localparam logic [2:0] StateDone = 3'd4;
+  localparam logic [2:0] FeedFirst = 3'd1;
+  localparam logic [2:0] FeedHold = 3'd2;
+  localparam logic [2:0] FeedDone = 3'd6;
+
+  localparam int StepFront = LFwd + 1;
+  localparam int StepFirst = LPass + PFD_MAP_CTX_LATENCY + LAssign + LInv + 4;
+  localparam int StepNext = LAssign + LInv + 4;
+  localparam int StepDecide = LDec + 3;
+  localparam int StepGather = LFwd + LGather + 2;
+  localparam int StepDrain = LBits + 8;
+  localparam int StepFlush = LBits + 16;
+
+  function automatic int bound_of(input int antennas, input int users, input int iterations);
+    bound_of = (antennas + 2) * StepFront +
+        iterations * (StepFirst + (users - 1) * StepNext + StepDecide + (users + 1) * StepGather + 1) +
+        StepDrain + StepFlush + 3;
+  endfunction
+
+  int job_antennas;
+  int job_users;
+  int job_iterations;
+
+  always_comb begin
+    job_antennas = 0;
+    job_users = 0;
+    job_iterations = 0;
+    for (int ant = 0; ant < PFD_NA; ant++) job_antennas += int'(head_desc[PFD_D_ANTS+ant]);
+    for (int user = 0; user < PFD_NU; user++) begin
+      if (head_desc[PFD_D_USERS+user]) begin
+        job_users++;
+        if (int'(head_desc[PFD_D_USER0+user*PFD_D_USER_W+PFD_D_U_CAP+:4]) > job_iterations)
+          job_iterations = int'(head_desc[PFD_D_USER0+user*PFD_D_USER_W+PFD_D_U_CAP+:4]);
+      end
+    end
+  end
+
+  logic job_open;
+  logic job_forced;
+
+  // each step is timed from its own start, not counting stalls
+  wire feed_event = inv_hold_release || inv_read_start;
+  wire decided_all = feed_done && all_decided;
+  logic decided_was;
+  logic clear_was;
+  int unsigned front_age;
+  int unsigned feed_age;
+  int unsigned gather_step_age;
+  int unsigned step_age;
+  int unsigned front_starts;
+  int unsigned late_gathers;
+  int unsigned passes;
+  int held_antennas;
+  int held_users;
+  int held_iterations;
+
+  wire step_restart = job_begin || job_end || head_finish || (proc_clear && !clear_was);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decided_was <= 1'b0;
+      clear_was <= 1'b0;
+      front_age <= 0;
+      feed_age <= 0;
+      gather_step_age <= 0;
+      step_age <= 0;
+      front_starts <= 0;
+      late_gathers <= 0;
+      passes <= 0;
+      held_antennas <= 0;
+      held_users <= 0;
+      held_iterations <= 0;
+    end else begin
+      decided_was <= decided_all;
+      clear_was <= proc_clear;
+      front_age <= (job_begin || sch_fwd_start) ? 1 : older(front_age, bits_stall);
+      feed_age <= (pass_start || feed_event) ? 1 : older(feed_age, bits_stall);
+      gather_step_age <= (soft_go || (decided_all && !decided_was)) ? 1 : older(gather_step_age, bits_stall);
+      step_age <= step_restart ? 1 : older(step_age, bits_stall);
+      if (job_begin) begin
+        front_starts <= 0;
+        passes <= 0;
+        held_antennas <= job_antennas;
+        held_users <= job_users;
+        held_iterations <= job_iterations;
+      end else begin
+        if (proc_state == StateFront && sch_fwd_start) front_starts <= front_starts + 1;
+        if (pass_start) passes <= passes + 1;
+      end
+      if (pass_start) begin
+        late_gathers <= 0;
+      end else if (decided_all && soft_go) begin
+        late_gathers <= late_gathers + 1;
+      end
+    end
+  end
+
+  wire check_steps = !engine_forced && !job_forced;
+  wire iterating = proc_state == StateIter && !proc_clear;
+
+  front_step :
+  assert property (@(posedge clk) disable iff (!rst_n || !check_steps)
+      proc_state == StateFront && !proc_clear |-> front_age <= StepFront)
+  else $error("%m: no forward start %0d cycles after the begin or the start before", StepFront);
+
+  front_starts_within :
+  assert property (@(posedge clk) disable iff (!rst_n || !check_steps)
+      proc_state == StateFront |-> front_starts <= held_antennas + 2)
+  else $error("%m: %0d forward starts before the first pass", $sampled(front_starts));
+
+  first_input_step :
+  assert property (@(posedge clk) disable iff (!rst_n || !check_steps)
+      iterating && (feed_state == FeedFirst || feed_state == FeedHold) |-> feed_age <= StepFirst)
+  else $error("%m: first user's inverse input not released %0d cycles after the pass start", StepFirst);
+
+  next_input_step :
+  assert property (@(posedge clk) disable iff (!rst_n || !check_steps)
+      iterating && feed_state != FeedFirst && feed_state != FeedHold && feed_state != FeedDone |->
+      feed_age <= StepNext)
+  else $error("%m: next user's inverse read not started %0d cycles after the input before", StepNext);
+
+  decide_step :
+  assert property (@(posedge clk) disable iff (!rst_n || !check_steps)
+      iterating && feed_state == FeedDone && !all_decided |-> feed_age <= StepDecide)
+  else $error("%m: users not decided %0d cycles after the last inverse input", StepDecide);
+
+  gather_step :
+  assert property (@(posedge clk) disable iff (!rst_n || !check_steps)
+      iterating && decided_all && decided_was |-> gather_step_age <= StepGather)
+  else $error("%m: iteration neither ended nor a gather started %0d cycles after the step before", StepGather);
+
+  late_gathers_within :
+  assert property (@(posedge clk) disable iff (!rst_n || !check_steps) iterating |-> late_gathers <= held_users)
+  else $error("%m: %0d gathers started after the last decision", $sampled(late_gathers));
+
+  drain_step :
+  assert property (@(posedge clk) disable iff (!rst_n || !check_steps)
+      proc_state == StateDrain && !proc_clear |-> step_age <= StepDrain)
+  else $error("%m: drain not done %0d cycles after the last iteration", StepDrain);
+
+  flush_step :
+  assert property (@(posedge clk) disable iff (!rst_n || !check_steps)
+      proc_clear && clear_was && proc_state != StateDone |-> step_age <= StepFlush)
+  else $error("%m: flush not done %0d cycles after the expiry", StepFlush);
+
+  retire_step :
+  assert property (@(posedge clk) disable iff (!rst_n) proc_state == StateDone |-> step_age <= 3)
+  else $error("%m: job not retired 2 cycles after its finish");
+
+  passes_within_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) proc_state != StateIdle |-> passes <= held_iterations)
+  else $error("%m: %0d passes for a cap of %0d", $sampled(passes), $sampled(held_iterations));
+
+  // the whole job
+  int unsigned elapsed;
+  int job_bound;
+  int unsigned jobs_checked;
+  int unsigned worst_elapsed;
+  int worst_bound;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_open <= 1'b0;
+      job_forced <= 1'b0;
+      elapsed <= 0;
+      job_bound <= 0;
+      jobs_checked <= 0;
+      worst_elapsed <= 0;
+      worst_bound <= 0;
+    end else if (job_begin) begin
+      job_open <= 1'b1;
+      job_forced <= engine_forced;
+      job_bound <= bound_of(job_antennas, job_users, job_iterations);
+      elapsed <= 1;
+    end else if (job_open) begin
+      elapsed <= older(elapsed, bits_stall);
+      if (engine_forced) job_forced <= 1'b1;
+      if (head_retired) begin
+        job_open <= 1'b0;
+        if (!job_forced && !engine_forced) begin
+          jobs_checked <= jobs_checked + 1;
+          if (elapsed > worst_elapsed) begin
+            worst_elapsed <= elapsed;
+            worst_bound <= job_bound;
+          end
+        end
+      end
+    end
+  end
+
+  retire_within_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || engine_forced)
+      job_open && !job_forced |-> elapsed <= job_bound)
+  else $error("%m: job not retired %0d cycles after the begin of its processing", $sampled(job_bound));
+
+  final begin
+    $display("completion bound: %0d jobs within their bounds, longest %0d cycles of %0d", jobs_checked,
+             worst_elapsed, worst_bound);
+    $display("latencies seen: forward %0d, pass %0d, gains %0d, last %0d, read %0d, assign %0d, decode %0d, gather %0d, bits %0d",
+             seen_fwd, seen_pass, seen_gains, seen_last, seen_read, seen_assign, seen_dec, seen_gather, seen_bits);
+  end
+
+endmodule
+
+bind pfd_top pfd_sch_bound_props u_sch_bound_props (
+    .clk             (clk),
+    .rst_n           (u_sch.u_seq.rst_n),
+    .bits_stall      (m_axis_bits_tvalid && !m_axis_bits_tready),
+    .job_begin       (u_sch.u_seq.job_begin),
+    .job_end         (u_sch.u_seq.job_end),
+    .head_finish     (u_sch.u_seq.head_finish),
+    .proc_state      (u_sch.u_seq.proc_q),
+    .feed_state      (u_sch.u_seq.u_feed.feed_q),
+    .feed_done       (u_sch.u_seq.feed_done),
+    .all_decided     (u_sch.u_seq.all_decided),
+    .head_desc       (u_sch.u_seq.head_desc),
+    .head_retired    (u_sch.u_seq.head_retired),
+    .proc_clear      (u_sch.u_seq.proc_clear),
+    .sch_fwd_start   (u_sch.u_seq.sch_fwd_start),
+    .sch_fwd_src     (u_sch.u_seq.sch_fwd_src),
+    .fft_fwd_idle    (u_sch.u_seq.fft_fwd_idle),
+    .pass_start      (u_sch.u_seq.pass_start),
+    .pass_busy       (u_sch.u_seq.pass_busy),
+    .slv_q0_valid    (u_sch.u_seq.slv_q0_valid),
+    .ic_sh_valid     (u_sch.u_seq.ic_sh_valid),
+    .inv_hold        (u_sch.u_seq.inv_hold),
+    .inv_hold_release(u_sch.u_seq.inv_hold_release),
+    .inv_stream_user (u_sch.u_seq.inv_stream_user),
+    .inv_read_start  (u_sch.u_seq.inv_read_start),
+    .inv_read_user   (u_sch.u_seq.inv_read_user),
+    .inv_read_busy   (u_sch.u_seq.inv_read_busy),
+    .inv_last_ok     (u_sch.u_seq.inv_last_ok),
+    .assigning       (u_sch.u_seq.u_feed.assigning),
+    .ilv_assign_ready(u_sch.u_seq.ilv_assign_ready),
+    .sch_gather_start(u_sch.u_seq.sch_gather_start),
+    .ilv_gather_valid(u_sch.u_seq.ilv_gather_valid),
+    .ilv_gather_last (u_sch.u_seq.ilv_gather_last),
+    .dec_done_valid  (u_sch.u_seq.dec_done_valid),
+    .dec_done_user   (u_sch.u_seq.dec_done_user),
+    .map_var_valid   (u_sch.u_seq.map_var_valid),
+    .map_var_user    (u_sch.u_seq.map_var_user),
+    .dec_bits_idle   (u_sch.u_seq.dec_bits_idle),
+    .sch_rel_valid   (u_sch.u_seq.sch_rel_valid),
+    .sch_dec_drop    (u_sch.u_seq.sch_dec_drop)
+);

@@ -164,6 +164,7 @@
       "decoder": force u_dut.ilv_dec_valid[0] = 1'b0;
       default: $fatal(1, "no stuck point %s", flush_point);
     endcase
+    u_dut.u_sch_bound_props.engine_forced = 1'b1;
     flush_forced = 1'b1;
     $display("%0d: the job is stuck at the %s point after %0d %s", cycle, flush_point,
              flush_point_beats, flush_point == "decoder" ? "steps" : "transforms or gathers");
@@ -186,6 +187,7 @@
       "decoder": release u_dut.ilv_dec_valid[0];
       default: ;
     endcase
+    u_dut.u_sch_bound_props.engine_forced = 1'b0;
     $display("%0d: the %s point is released", cycle, flush_point);
   endtask
 
