@@ -50,16 +50,21 @@ Features not yet built
 
 - Layout of ``pfd_fft``, ``pfd_slv`` (about 520,000 cells) and ``pfd_dec`` (about 740,000 cells),
   the gate-level test of the synthesized block and its start from unknown values.
-- The proof of a bound on completion time. It needs a parameter for the number of users in the
-  sequencing modules of ``pfd_sch`` and bounded-latency stand-ins for the engines
-  (``formal/README.rst``), and is checked in simulation only, by the cycle targets of the
-  top-level tests.
 - A proof of ownership for the ``Y`` and soft-symbol buffers of ``pfd_sch``. They are checked by
   the access assertions of their checkers and by the bit-exact comparison of every top-level test.
 
 Weaknesses
 ----------
 
+- The completion bound is proved step by step at reduced sizes. The proof asserts each step bound
+  and the counts that the bound multiplies, and the sum ``T`` follows from them, because the proof
+  does not close on one counter over a whole job (``formal/README.rst``). The bound is loose, 228,793
+  cycles for 8 users at 8 iterations against 66,274 measured, because it takes the latencies one
+  after the other.
+- The engines' latency bounds are assumptions of that proof and hold by simulation only. They leave
+  out the wait for a permutation bank rebuild (4,356 cycles). The longest decode latency seen, 2,693
+  cycles in ``top-perm-rebuild-wait`` against a bound of 3,000, includes part of such a wait, and a
+  job that waited for a whole rebuild would fail ``decision_comes``.
 - The inverse transform's output shift assumes the growth of a random spectrum. A spectrum
   concentrated on a few bins saturates, and every saturated output is counted in CNT_SAT.
 - ``pfd_dec`` is about 740,000 cells when synthesized alone, most of it in the add-compare-select

@@ -82,6 +82,77 @@ The requirements' targets are 70,000 and 45,000 cycles. The solver pair takes a 
 2 cycles, twice the rate of one lane, because the pass and the decoders cannot overlap across the
 barrier and a single lane would leave no slack.
 
+Completion bound
+~~~~~~~~~~~~~~~~
+
+The processing of a job is bounded by the latencies of the engines that ``pfd_sch_seq`` waits for.
+The processing time runs from the cycle in which ``pfd_sch_seq`` begins the head job (its
+``head_ready`` while the sequencer is idle) to the job's ``sch_retire_valid`` pulse. A cycle in which
+the receiver of ``m_axis_bits`` holds a valid word is not counted, neither in the processing time
+nor in any latency below, because a held packet stops the decoders behind it. Each latency counts
+the cycles after its event, and the response must come no later than the last of them.
+
+========== ============================== ============================================ ================================= ==========
+bound      engine                         event                                        response                          full size
+========== ============================== ============================================ ================================= ==========
+L_fwd      forward engine                 ``sch_fwd_start``                            ``fft_fwd_idle`` high             600
+L_pass     pass, solver and combiner      ``pass_start``                               ``pass_busy`` low, and            3,000
+                                                                                       ``slv_q0_valid``,
+                                                                                       ``ic_sh_valid`` and ``inv_hold``
+                                                                                       seen since the start
+L_inv      inverse engine and ``Y``       ``inv_read_start``, or ``inv_last_ok`` low   ``inv_read_busy`` low, or         600
+                                                                                       ``inv_last_ok`` high
+L_assign   lanes of ``pfd_ilv``           the sequencer asks for a lane assignment     ``ilv_assign_ready``              800
+L_dec      ``pfd_ilv``, ``pfd_dec`` and   a user's inverse input (``inv_hold_release`` ``dec_done_valid`` and            3,000
+           ``pfd_map``                    or ``inv_read_start``)                       ``map_var_valid`` for the user
+L_gather   gathers of ``pfd_ilv``         the oldest gather is started in the forward  ``ilv_gather_last``               600
+                                          engine, or the gather before it ends
+L_bits     packet path                    the latest ``sch_rel_valid`` or              ``dec_bits_idle`` high            300
+                                          ``sch_dec_drop``
+========== ============================== ============================================ ================================= ==========
+
+Each user fed to the inverse engine in an iteration is decided once and gets its variance once, and
+no other user does. The gains come only after the pass has ended, and a gather ends only after the
+forward engine has started it. The bounds hold while the job is not flushed, except ``L_bits``,
+which holds throughout, because the packet path is not flushed. The full-size values cover the
+transform of 512 beats, the pass of 1,024 positions behind the last forward transform with the
+solver's latency, a read of 512 beats from ``Y``, and a decode of 1,024 steps behind the other user
+of the lane, each with a margin.
+
+With ``A`` active antennas, ``U`` active users, ``I`` the largest cap among them and ``C`` the
+context latency ``PFD_MAP_CTX_LATENCY`` (16), every step of a job ends within its bound, counted from
+the event that starts it.
+
+=========================================== ====================================== ============================================
+step                                        starts at                              bound
+=========================================== ====================================== ============================================
+next forward start in the front transforms  the begin, or the forward start before S_front = L_fwd + 1
+first user's inverse input released         ``pass_start``                         S_first = L_pass + C + L_assign + L_inv + 4
+next user's inverse read started            the inverse input before               S_next = L_assign + L_inv + 4
+every user of the iteration decided         the last inverse input                 S_decide = L_dec + 3
+iteration end, or the next gather started   the last decision, or the gather       S_gather = L_fwd + L_gather + 2
+                                            started before
+drain                                       the end of the last iteration          S_drain = L_bits + 8
+flush                                       the rise of ``proc_clear``             S_flush = L_bits + 16
+retirement                                  ``head_finish``                        2
+=========================================== ====================================== ============================================
+
+At most ``A + 2`` forward starts precede the first pass, because up to two gathers of the previous
+job may still wait for the forward engine. At most ``U`` gathers start after the last decision of an
+iteration, and a job runs at most ``I`` iterations. An iteration therefore ends within
+
+   T_iter = S_first + (U - 1) S_next + S_decide + (U + 1) S_gather + 1
+
+cycles of its pass start. A flush cuts short the step in which the watchdog expires, so every job
+retires within
+
+   T = (A + 2) S_front + I T_iter + S_drain + S_flush + 3
+
+cycles of its begin. For four antennas, eight users and a cap of 8 at the full-size bounds, T is
+228,793 cycles, against 66,274 measured by ``make test-top-target-eight-iterations-sim``. The
+bound takes every latency at its worst and one after the other, where the schedule above overlaps
+them, so it is a guarantee of progress and not the budget, which the targets' tests check.
+
 Unit boundaries
 ---------------
 

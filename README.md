@@ -121,7 +121,9 @@ numpy and scipy.
 | last input beat to status record of an 8-user, 8-iteration job after an abort of every job | 70,000 cycles | 66,336 cycles | `make test-top-abort-sim` |
 | stuck job (a handshake held by the testbench at the forward transform, a decoder lane, the inverse transform or the gather): processing watchdog expiry to retirement, no packet in flight | 16 cycles (the specification's bound) | 15 cycles | `make test-top-flush-forward-sim` (and `-decoder`, `-inverse`, `-gather`, `-abort`, `-push`) |
 | last input beat to status record of the 8-user, 8-iteration job received while a stuck job is flushed | 70,000 cycles | 66,334 to 66,474 cycles | `make test-top-flush-forward-sim` (and the other five flush tests) |
-| proofs of `formal/README.rst`: buffer ownership, no job lost or duplicated through an abort or a failure while processed, one status per job, stream resynchronization | every task passes | 14 of 14 tasks pass (7 proofs); the completion-time bound is not proved yet | `make formal` |
+| proofs of `formal/README.rst`: buffer ownership, no job lost or duplicated through an abort or a failure while processed, one status per job, stream resynchronization | every task passes | 14 of 14 tasks pass (7 proofs), in the last full run before the completion bound proof was added | `make formal` |
+| proof of the completion bound at reduced sizes (2 users, caps of 2), each step of a job within its bound when every engine meets its latency bound | the task passes | passes, unbounded (property-directed reachability), 242 s in `make formal-pfd_sch_bound-prove` beside one top-level test (91 to 323 s over three runs) | `make formal-pfd_sch_bound-prove` |
+| processing time of every job, begin to retirement without stalls of `m_axis_bits`, against the completion bound `T` of `doc/microarchitecture.rst` | within `T` (228,793 cycles for 4 antennas, 8 users, cap 8) | 66,274 cycles, the longest | `make test-top-target-eight-iterations-sim` |
 | one-line faults of `dv/mutants/mutants.tsv`, 30 rows in all units | each killed by its test or proved equal, at most 2 waived | 28 killed or proved, 2 waived | `make mutants` |
 | synthesis at 3.0 ns, slow corner, with the fakeram macros | no negative slack | met by the layout estimate with 75 ps to spare (-508 ps before repair), 1,735,752 cells, 208,341 registers, 546,191 um2, 155 macros | `make synth` |
 | layout of `pfd_ctl`: worst setup slack WC / BC, worst hold slack WC / BC | no negative slack, every net routed, no DRC | 878 / 1,555 ps, 65.5 / 19.7 ps, 22,185 cells, 0 unrouted, 0 DRC; routed netlist proved equal to the RTL | `make pnr-ctl` |
