@@ -173,6 +173,7 @@
       "decoder": force u_dut.ilv_dec_valid[0] = 1'b0;
       default: $fatal(1, "no stuck point %s", flush_point);
     endcase
+    u_dut.u_sch_bound_props.engine_forced = 1'b1;
 `endif
     flush_forced = 1'b1;
     $display("%0d: the job is stuck at the %s point after %0d %s", cycle, flush_point,
@@ -197,6 +198,7 @@
       "decoder": release u_dut.ilv_dec_valid[0];
       default: ;
     endcase
+    u_dut.u_sch_bound_props.engine_forced = 1'b0;
 `endif
     $display("%0d: the %s point is released", cycle, flush_point);
   endtask
