@@ -60,10 +60,9 @@ Weaknesses
   does not close on one counter over a whole job (``formal/README.rst``). The bound is loose, 228,793
   cycles for 8 users at 8 iterations against 66,274 measured, because it takes the latencies one
   after the other.
-- The engines' latency bounds are assumptions of that proof and hold by simulation only. They leave
-  out the wait for a permutation bank rebuild (4,356 cycles). The longest decode latency seen, 2,693
-  cycles in ``top-perm-rebuild-wait`` against a bound of 3,000, includes part of such a wait, and a
-  job that waited for a whole rebuild would fail ``decision_comes``.
+- The engines' latency bounds are assumptions of that proof and hold by simulation only. Cycles
+  in which any permutation bank is held are not counted, also when the job does not use that bank,
+  so a hold lengthens the bound of every job processed beside it.
 - The inverse transform's output shift assumes the growth of a random spectrum. A spectrum
   concentrated on a few bins saturates, and every saturated output is counted in CNT_SAT.
 - ``pfd_dec`` is about 740,000 cells when synthesized alone, most of it in the add-compare-select

@@ -88,9 +88,12 @@ Completion bound
 
 The processing of a job is bounded by the latencies of the engines that ``pfd_sch_seq`` waits for.
 The processing time runs from the cycle in which ``pfd_sch_seq`` begins the head job (its
-``head_ready`` while the sequencer is idle) to the job's ``sch_retire_valid`` pulse. A cycle in which
-the receiver of ``m_axis_bits`` holds a valid word is not counted, neither in the processing time
-nor in any latency below, because a held packet stops the decoders behind it. Each latency counts
+``head_ready`` while the sequencer is idle) to the job's ``sch_retire_valid`` pulse. A stall cycle is
+not counted, neither in the processing time nor in any latency below. A cycle is a stall cycle when
+the receiver of ``m_axis_bits`` holds a valid word, because a held packet stops the decoders behind
+it, or when a permutation bank is held for a commit or a rebuild (``bank_hold`` of ``pfd_ilv``),
+because a lane or gather that needs the bank waits for it. Each hold is itself bounded by the build
+times given under ``pfd_ilv``. Each latency counts
 the cycles after its event, and the response must come no later than the last of them.
 
 ========== ============================== ============================================ ================================= ==========

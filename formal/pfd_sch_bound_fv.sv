@@ -11,7 +11,7 @@ module pfd_sch_bound_fv (
     input logic       parity_event,
     input logic [2:0] ctl_proc_timeout,
     input logic       progress,
-    input logic       bits_stall,
+    input logic       stall,
     input logic       fft_fwd_idle,
     input logic [3:0] r_complete,
     input logic       pass_busy,
@@ -278,9 +278,9 @@ module pfd_sch_bound_fv (
       .busy_proc        (busy_proc)
   );
 
-  // a latency counts the cycles after its event in which m_axis_bits is not stalled
+  // a latency counts the cycles after its event that are not stall cycles
   function automatic age_t older(input age_t age);
-    older = (age == age_t'(AgeMax) || bits_stall) ? age : age + 1'b1;
+    older = (age == age_t'(AgeMax) || stall) ? age : age + 1'b1;
   endfunction
 
   logic job_begin;
@@ -497,7 +497,7 @@ module pfd_sch_bound_fv (
   typedef logic [4:0] step_t;
 
   function automatic step_t later(input step_t age);
-    later = (age == '1 || bits_stall) ? age : age + 1'b1;
+    later = (age == '1 || stall) ? age : age + 1'b1;
   endfunction
 
   logic feed_event;

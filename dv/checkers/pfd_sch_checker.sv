@@ -1067,12 +1067,12 @@ bind pfd_sch pfd_sch_flush_checker u_flush_checker (
 );
 
 // latency bounds of the engines around pfd_sch_seq, which the completion time proof assumes, and
-// the completion bound. A latency counts the cycles after its event in which m_axis_bits is not
-// stalled. The flush tests set engine_forced while they hold an engine net low on purpose.
+// the completion bound. A latency counts the cycles after its event that are not stall cycles: a
+// stall of m_axis_bits, or a permutation bank held for a commit or a rebuild. The flush tests set engine_forced while they hold an engine net low on purpose.
 module pfd_sch_bound_props (
     input logic                  clk,
     input logic                  rst_n,
-    input logic                  bits_stall,
+    input logic                  stall,
     input logic                  job_begin,
     input logic                  job_end,
     input logic                  head_finish,
@@ -1163,18 +1163,18 @@ module pfd_sch_bound_props (
       bits_age <= 0;
     end else begin
       fwd_seen <= !proc_clear && (fwd_seen || sch_fwd_start);
-      fwd_age <= sch_fwd_start ? 1 : older(fwd_age, bits_stall);
+      fwd_age <= sch_fwd_start ? 1 : older(fwd_age, stall);
       pass_seen <= !proc_clear && (pass_seen || pass_start);
-      pass_age <= pass_start ? 1 : older(pass_age, bits_stall);
+      pass_age <= pass_start ? 1 : older(pass_age, stall);
       q0_got <= !pass_start && (q0_got || slv_q0_valid);
       sh_got <= !pass_start && (sh_got || ic_sh_valid);
       hold_done <= !pass_start && (hold_done || inv_hold_release);
-      last_wait <= inv_last_ok ? 0 : older(last_wait, bits_stall);
+      last_wait <= inv_last_ok ? 0 : older(last_wait, stall);
       read_seen <= !proc_clear && (read_seen || inv_read_start);
-      read_age <= inv_read_start ? 1 : older(read_age, bits_stall);
-      assign_wait <= (assigning && !ilv_assign_ready) ? older(assign_wait, bits_stall) : 0;
+      read_age <= inv_read_start ? 1 : older(read_age, stall);
+      assign_wait <= (assigning && !ilv_assign_ready) ? older(assign_wait, stall) : 0;
       bits_seen <= bits_seen || sch_rel_valid != 2'b00 || sch_dec_drop;
-      bits_age <= (sch_rel_valid != 2'b00 || sch_dec_drop) ? 1 : older(bits_age, bits_stall);
+      bits_age <= (sch_rel_valid != 2'b00 || sch_dec_drop) ? 1 : older(bits_age, stall);
     end
   end
 
@@ -1213,7 +1213,7 @@ module pfd_sch_bound_props (
           fed[user] <= 1'b1;
           dec_age[user] <= 1;
         end else begin
-          dec_age[user] <= older(dec_age[user], bits_stall);
+          dec_age[user] <= older(dec_age[user], stall);
         end
       end
     end
@@ -1231,7 +1231,7 @@ module pfd_sch_bound_props (
       gather_started <= 0;
     end else begin
       gather_started <= gather_started + int'(soft_go) - int'(gather_pop);
-      gather_age <= (gather_pop || (soft_go && gather_started == 0)) ? 1 : older(gather_age, bits_stall);
+      gather_age <= (gather_pop || (soft_go && gather_started == 0)) ? 1 : older(gather_age, stall);
     end
   end
 
@@ -1431,10 +1431,10 @@ module pfd_sch_bound_props (
     end else begin
       decided_was <= decided_all;
       clear_was <= proc_clear;
-      front_age <= (job_begin || sch_fwd_start) ? 1 : older(front_age, bits_stall);
-      feed_age <= (pass_start || feed_event) ? 1 : older(feed_age, bits_stall);
-      gather_step_age <= (soft_go || (decided_all && !decided_was)) ? 1 : older(gather_step_age, bits_stall);
-      step_age <= step_restart ? 1 : older(step_age, bits_stall);
+      front_age <= (job_begin || sch_fwd_start) ? 1 : older(front_age, stall);
+      feed_age <= (pass_start || feed_event) ? 1 : older(feed_age, stall);
+      gather_step_age <= (soft_go || (decided_all && !decided_was)) ? 1 : older(gather_step_age, stall);
+      step_age <= step_restart ? 1 : older(step_age, stall);
       if (job_begin) begin
         front_starts <= 0;
         passes <= 0;
@@ -1531,7 +1531,7 @@ module pfd_sch_bound_props (
       job_bound <= bound_of(job_antennas, job_users, job_iterations);
       elapsed <= 1;
     end else if (job_open) begin
-      elapsed <= older(elapsed, bits_stall);
+      elapsed <= older(elapsed, stall);
       if (engine_forced) job_forced <= 1'b1;
       if (head_retired) begin
         job_open <= 1'b0;
@@ -1563,7 +1563,7 @@ endmodule
 bind pfd_top pfd_sch_bound_props u_sch_bound_props (
     .clk             (clk),
     .rst_n           (u_sch.u_seq.rst_n),
-    .bits_stall      (m_axis_bits_tvalid && !m_axis_bits_tready),
+    .stall           ((m_axis_bits_tvalid && !m_axis_bits_tready) || (|u_ilv.bank_hold)),
     .job_begin       (u_sch.u_seq.job_begin),
     .job_end         (u_sch.u_seq.job_end),
     .head_finish     (u_sch.u_seq.head_finish),
