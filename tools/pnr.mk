@@ -17,9 +17,9 @@ pnr:
 # the flow's library and LEF lists go to pnr_libs.txt for the report's timing at each corner
 $(addprefix pnr-,$(UNITS)): pnr-%:
 	@test -f rtl/$*.f || { echo "pnr: rtl/$*.f is missing" >&2; exit 1; }
-	@mkdir -p $(PNR_DIR)/$*/synth
+	@rm -rf $(PNR_DIR)/$*/synth/stages && mkdir -p $(PNR_DIR)/$*/synth
 	$(MAKE) --no-print-directory synth SYNTH_TOP=pfd_$* SYNTH_FILELIST=rtl/$*.f SYNTH_SDC=syn/unit.sdc \
-		SYNTH_DIR=$(PNR_DIR)/$*/synth NPROC=$(NUM_CORES)
+		SYNTH_DIR=$(PNR_DIR)/$*/synth SYNTH_STAGES=$(PNR_DIR)/$*/synth/stages NPROC=$(NUM_CORES)
 	cd $(PNR_DIR)/$* && \
 	macros="$$({ grep -o '\bfake[a-z0-9]*_[0-9]*x[0-9]*\b' synth/pfd_$*.v || true; } | sort -u | tr '\n' ' ')" && \
 	flow="$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk PNR_TOP=pfd_$* \

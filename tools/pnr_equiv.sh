@@ -1,7 +1,9 @@
 #!/usr/bin/env bash
-# usage: tools/pnr_equiv.sh PNR_DIR UNIT   (from the repository root; EQUIV_WALL=SECONDS, 1800 by default)
+# usage: tools/pnr_equiv.sh PNR_DIR UNIT   (from the repository root)
+# environment: EQUIV_WALL (seconds, 1800 by default), EQUIV_THREADS (2 by default)
 # Proves the routed netlist of pfd_UNIT equal to its RTL from reset on, with the macros compared at
-# their pins. Prints proved, differs or undecided and exits 0, 1 or 2.
+# their pins and the stages of the unit's synthesis as hints. Prints proved, differs or undecided
+# and exits 0, 1 or 2.
 set -uo pipefail
 
 if [ $# -ne 2 ]; then
@@ -12,15 +14,25 @@ unit=$2
 top=pfd_$unit
 base=$(realpath "$1/$unit")
 netlist=$base/results/asap7/$top/base/6_final.v
+stages=$base/synth/stages
 work=$base/equiv
 wall=${EQUIV_WALL:-1800}
+threads=${EQUIV_THREADS:-2}
 
-for file in "$netlist" "$base/pnr_libs.txt" "rtl/$unit.f"; do
-  [ -f "$file" ] || { echo "undecided: $file is missing"; exit 2; }
+for file in "$netlist" "$base/pnr_libs.txt" "rtl/$unit.f" "$stages/hints.lec"; do
+  [ -f "$file" ] || { echo "$unit undecided: $file is missing"; exit 2; }
 done
+
+# the stages are written afresh by each synthesis, so only a layout older than it is refused
+if [ "$netlist" -ot "$base/synth/$top.v" ]; then
+  echo "$unit undecided: the layout is older than the synthesis whose stages would guide it"
+  exit 2
+fi
+
 rm -rf "$work"
 mkdir -p "$work/out"
 cp "$netlist" "$work/out/net.v"
+cp -r "$stages" "$work/out/st"
 
 # the reference: word-level cells, macros as boxes
 boxes=()
@@ -29,8 +41,15 @@ for model in $(grep -v '^\s*\(#\|//\|$\)' rtl/macros_sim.f); do
 done
 if ! gatesyn ref --top "$top" "${boxes[@]}" -o "$work/out/ref.v" --findings "$work/out/findings.txt" \
   -f rtl/macros_sim.f -f "rtl/$unit.f" >"$work/ref.log" 2>&1; then
-  echo "undecided: no reference written (see $work/ref.log)"
+  echo "$unit undecided: no reference written (see $work/ref.log)"
   exit 2
+fi
+
+# an x of the reference may take any value only where the findings name one
+golden_x=free
+if awk '$1 ~ /^(x|z|undriven|full_case|parallel_case)$/ { found = 1 } END { exit !found }' \
+  "$work/out/findings.txt"; then
+  golden_x=dont_care
 fi
 
 # the standard cells at the slow corner; the macros stay boxes
@@ -43,22 +62,26 @@ input_paths:
 verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$libs]
-mode: reset
+mode: replace
 reset: {rst_n: 0}
 reset_cycles: 2
-golden_x: dont_care
+golden_x: $golden_x
 coarse_cells: true
 clock: ['clk']
+hints: ['out/st']
+threads: $threads
 budget_wall_s: $wall
 report_json: 'report.json'
 trace_vcd: 'difference.vcd'
 EOF2
 
+start=$SECONDS
 (cd "$work" && eqcheck --config job.yaml) >"$work/eqcheck.log" 2>&1
 status=$?
+elapsed=$((SECONDS - start))
 verdict=$(grep -o 'Verdict: [A-Z ]*' "$work/eqcheck.log" | tail -n 1)
 case $status in
-  0) echo "$unit proved: $verdict"; exit 0 ;;
-  1) echo "$unit differs: $verdict"; exit 1 ;;
-  *) echo "$unit undecided: eqcheck exited $status (see $work/eqcheck.log)"; exit 2 ;;
+  0) echo "$unit proved in $elapsed s: $verdict"; exit 0 ;;
+  1) echo "$unit differs after $elapsed s: $verdict"; exit 1 ;;
+  *) echo "$unit undecided after $elapsed s: eqcheck exited $status (see $work/eqcheck.log)"; exit 2 ;;
 esac

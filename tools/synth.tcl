@@ -50,7 +50,12 @@ foreach dir $includes {
 read_rtl -top $top {*}$include_options {*}$sources
 read_sdc $sdc
 
-synthesize
+# stages of the build for the equivalence check, when a folder is given
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  synthesize -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 
 file mkdir $out_dir
 write_netlist $out_dir/$top.v

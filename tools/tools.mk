@@ -50,7 +50,8 @@ SYNTH_TOP ?= pfd_top
 SYNTH_FILELIST ?= rtl/pfd.f
 SYNTH_DIR ?= build/synth
 SYNTH_SDC ?= syn/$(SYNTH_TOP).sdc
-SYNTH = $(GATESYN) tools/synth.tcl $(SYNTH_TOP) $(SYNTH_FILELIST) $(SYNTH_SDC) $(SYNTH_DIR) \
+SYNTH_STAGES ?=
+SYNTH = SYNTH_STAGES=$(SYNTH_STAGES) $(GATESYN) tools/synth.tcl $(SYNTH_TOP) $(SYNTH_FILELIST) $(SYNTH_SDC) $(SYNTH_DIR) \
 	$(NPROC) "$(SYN_DONT_USE)" "$(SYN_TIE_CELLS)" $(SYN_LIBS_WC) $(SYN_MACRO_LIBS)
 
 # every tool the CI targets call must be on PATH
