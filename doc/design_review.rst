@@ -163,6 +163,6 @@ RS-1    high     One run of the layout of pfd_sch misses hold   Each unit regist
                  rst_n, by 629 ps at WC and 359 ps at BC. One   stage-2 flop for each submodule instance. The top-reset-mid-traffic-sim
                  synchronizer flop in pfd_top drives the        ready outputs now rise after the fifth rising and the top checker in
                  asynchronous reset of about 208,000 flops in   edge after the release.                       every top-level test;
-                 the eight units through one net.                                                             pfd_sch has not been laid
-                                                                                                              out again
+                 the eight units through one net.                                                             make pnr-sch, whose
+                                                                                                              removal checks now pass
 ======= ======== ============================================== ============================================= =========================

@@ -17,17 +17,41 @@ Missed targets
   extrinsic value, against the 64 cycles the schedule allows per block (unit test ``dec-sim``).
   The 8-iteration and 5-iteration cycle targets are still met (see the README).
 - Timing. ``make synth`` meets 3.0 ns at the slow corner only by the synthesis tool's estimate of
-  the layout. ``make pnr`` has laid out ``pfd_ctl``, ``pfd_map``, ``pfd_ic`` and ``pfd_ilv``, each
-  with no negative slack at either corner (README). ``pfd_fft``, ``pfd_slv`` and ``pfd_dec`` have
-  not been laid out, so their timing rests on the estimate.
-- Hold in the layout of ``pfd_sch``. One run of ``make pnr-sch`` missed hold on the removal checks
-  of the flops reset by ``rst_n`` (review finding RS-1). Every unit now registers the reset locally
-  before its logic, but ``pfd_sch`` has not been laid out again, so its hold is not known. The
-  layouts of ``pfd_ctl``, ``pfd_map``, ``pfd_ic`` and ``pfd_ilv`` and the synthesis of the block
-  were also run before that change.
-- Equivalence of the routed netlists. Only that of ``pfd_ctl`` has been proved equal to its RTL.
-  The check of ``pfd_map`` ended undecided after its 1,800 s budget, with 50 compare points of
-  its arithmetic open, and the others have not been run.
+  the layout. ``make pnr`` has laid out ``pfd_ctl``, ``pfd_map``, ``pfd_ilv`` and ``pfd_ic``, each
+  with no negative slack at either corner (README). ``pfd_fft`` does not route yet, and
+  ``pfd_slv`` and ``pfd_dec`` have not been laid out, so their timing rests on the estimate.
+- Timing of the layout of ``pfd_sch`` (one run of ``make pnr-sch``). With the local reset release
+  the removal checks are met, but hold misses by 423 ps at WC and 258 ps at BC, and setup by 81 ps
+  at WC (total -523 ps), on paths from the unit's input ports. The clock tree of this unit, with its
+  60 macros, reaches the flops 330 to 790 ps after the clock port, while the constraints let an
+  input change 50 ps after the ideal edge. The flow's hold repair stopped at its buffer limit after
+  22,697 buffers, and the buffers that it put on inputs which also feed long paths took the setup
+  slack. The worst hold paths run from ``ctl_proc_timeout`` and ``ctl_rx_timeout`` to the watchdog
+  limits (``u_seq.u_watchdog`` and ``u_jobs.u_watchdog``), from ``ctl_job_desc`` to
+  ``order_invalid_q``, ``order_tail_q`` and ``sch_bind_prefix`` of ``pfd_sch_jobs``, from
+  ``ic_y_data`` to ``sch_inv_data`` and ``y_even_q`` of ``pfd_sch_ybuf``, and from
+  ``dec_done_user`` and ``ilv_gather_valid`` to the release and queue registers of
+  ``pfd_sch_iter``. The worst setup paths run from ``dec_done_user`` to ``sch_rel_send`` and
+  ``continue_q`` of ``pfd_sch_iter``, from ``ctl_job_valid`` and ``ctl_rx_timeout`` to
+  ``sch_bind_prefix``, ``fail_q`` and ``fail_timeout_q`` of ``pfd_sch_jobs``, and from
+  ``dec_done_valid`` to ``fail_code_q`` of ``pfd_sch_seq``. The fix belongs in the RTL and has not
+  been made.
+- Routing of ``pfd_fft``. Two runs of ``make pnr-fft`` placed the unit whole (about 196,000 cells
+  from synthesis and 244,000 after placement, with 16 fakeram_256x128 and 18 fakeregfile_128x64
+  macros), but the router left 1,106 violations in the first run and 1,387 in the second, so no
+  timing was measured and no equivalence was run. The first run was made before the local reset
+  release, and the second with macro halos of 5 um in place of 2 um, a setting that the
+  configuration does not keep. Nearly all violations are spacing errors and shorts on M4 and M5
+  along the pin edges of the fakeregfile_128x64 macros of the commutators, whose pins sit at a
+  0.144 um pitch with the macro's own M4 supply straps 0.048 um inside the edge, and 797 of them
+  involve VDD or VSS. The router reported that its count no longer fell. The wider halos did not
+  help, so the next run should give these delay lines another macro shape in the RAM wrapper (the
+  three fakeregfile_64x64 of ``pfd_ic`` route clean) before the routing settings are changed.
+- Equivalence of the routed netlists. Each unit routed so far is proved equal to its RTL, but
+  only without the checker's control rule, so glitches on the clock and the resets of the routed
+  netlists are not checked. The rule refuses the stage-2 flops of ``pfd_rst_local``, which are
+  alike by design, because the checker pairs them all with one register of the reference
+  (``tools/README.rst``).
 - Line and branch coverage. ``make coverage`` has not finished on the top-level tests, because the
   Verilator models of ``tb_top`` and ``tb_fft`` built with coverage each compile one generated file
   (about 10 MB for ``tb_top``) for over 30 CPU minutes, and the ``tb_top`` build did not finish
@@ -46,8 +70,8 @@ Missed targets
 Features not yet built
 ----------------------
 
-- Layout of ``pfd_fft``, ``pfd_slv`` (about 520,000 cells) and ``pfd_dec`` (about 740,000 cells),
-  the gate-level test of the synthesized block and its start from unknown values.
+- Layout of ``pfd_slv`` (about 520,000 cells) and ``pfd_dec`` (about 740,000 cells), whole or by
+  submodule, the gate-level test of the synthesized block and its start from unknown values.
 - The proof of a bound on completion time. It needs a parameter for the number of users in the
   sequencing modules of ``pfd_sch`` and bounded-latency stand-ins for the engines
   (``formal/README.rst``), and is checked in simulation only, by the cycle targets of the

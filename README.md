@@ -124,20 +124,20 @@ numpy and scipy.
 | proofs of `formal/README.rst`: buffer ownership, no job lost or duplicated through an abort or a failure while processed, one status per job, stream resynchronization | every task passes | 14 of 14 tasks pass (7 proofs); the completion-time bound is not proved yet | `make formal` |
 | one-line faults of `dv/mutants/mutants.tsv`, 30 rows in all units | each killed by its test or proved equal, at most 2 waived | 28 killed or proved, 2 waived | `make mutants` |
 | synthesis at 3.0 ns, slow corner, with the fakeram macros | no negative slack | met by the layout estimate with 75 ps to spare (-508 ps before repair), 1,735,752 cells, 208,341 registers, 546,191 um2, 155 macros | `make synth` |
-| layout of `pfd_ctl`: worst setup slack WC / BC, worst hold slack WC / BC | no negative slack, every net routed, no DRC | 878 / 1,555 ps, 65.5 / 19.7 ps, 22,185 cells, 0 unrouted, 0 DRC; routed netlist proved equal to the RTL | `make pnr-ctl` |
-| layout of `pfd_map` | same | 268 / 1,634 ps, 61.6 / 17.6 ps, 62,663 cells, 0 unrouted, 0 DRC | `make pnr-map` |
-| layout of `pfd_ic` | same | 256 / 1,549 ps, 66.2 / 17.2 ps, 192,527 cells, 3 macros, 0 unrouted, 0 DRC | `make pnr-ic` |
-| layout of `pfd_ilv` | same | 185 / 1,217 ps, 27.4 / 11.7 ps, 91,446 cells, 48 macros, 0 unrouted, 0 DRC | `make pnr-ilv` |
-| layout of `pfd_sch` | same | missed: setup 205 / 1,083 ps, hold -629 / -359 ps on the removal paths from `rst_n`, 109,353 cells, 60 macros, 0 unrouted, 0 DRC | `make pnr-sch` |
+| layout of `pfd_ctl`: worst setup slack WC / BC, worst hold slack WC / BC | no negative slack, every net routed, no DRC | 875 / 1,543 ps, 62.6 / 20.0 ps, 22,364 cells, 3,060 um2, 0 unrouted, 0 DRC | `make pnr-ctl` |
+| layout of `pfd_map` | same | 325 / 1,659 ps, 65.3 / 18.8 ps, 62,793 cells, 7,880 um2, 0 unrouted, 0 DRC | `make pnr-map` |
+| layout of `pfd_ilv` | same | 340 / 1,149 ps, 35.0 / 12.4 ps, 80,764 cells, 48 macros, 118,317 um2, 0 unrouted, 0 DRC | `make pnr-ilv` |
+| layout of `pfd_ic` | same | 157 / 1,506 ps, 64.3 / 16.6 ps, 197,464 cells, 3 macros, 24,501 um2, 0 unrouted, 0 DRC | `make pnr-ic` |
+| layout of `pfd_sch` | same | missed: -80.7 / 1,125 ps (WC total -523 ps), -422.7 / -258.0 ps on paths from input ports, 136,583 cells, 60 macros, 178,985 um2, 0 unrouted, 0 DRC | `make pnr-sch` |
+| routed netlist of each unit above against its RTL | proved | proved without the control rule (`tools/README.rst`): `pfd_ctl` in 14 s, `pfd_map` 281 s, `pfd_ilv` 56 s, `pfd_sch` 44 s, `pfd_ic` 320 s | `make pnr-equiv-<unit>` |
 
 The QPSK BER figures count Eb per payload bit and receive antenna over 200 to 400 blocks per point
 (`dv/ber/README.rst`). The block is far past the size of one layout run, so `make pnr` lays it out
-unit by unit from one configuration and one set of constraints (`syn/README.rst`). Synthesis and
-the layouts of the five units in the table were run once, before each unit registered its reset
-locally, and have not been run since (`doc/known_issues.rst`). `pfd_fft`, `pfd_slv` and `pfd_dec`
-have not been laid out. Of the routed netlists, that of `pfd_ctl` is proved equal to
-its RTL, the check of `pfd_map` was undecided after its 1,800 s budget, and the others have not
-been checked. The
+unit by unit from one configuration and one set of constraints (`syn/README.rst`). Synthesis of the
+block was run once, before each unit registered its reset locally, and has not been run since. The
+five units in the table were laid out whole on the design as committed here, one run each, and
+`pfd_sch` misses setup and hold on paths from its input ports (`doc/known_issues.rst`). `pfd_fft`
+was placed whole twice but does not route, and `pfd_slv` and `pfd_dec` have not been laid out. The
 synthesis, layout and simulation tools are described in `tools/README.rst`.
 
 ## Known issues
