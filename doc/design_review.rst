@@ -7,7 +7,7 @@ banks in one wide macro per bank added PB-1 to PB-4, a review of the abort and w
 specification added AW-1 to AW-11, a review of the flush after a processing watchdog expiry
 added FL-1 to FL-11, and a review of the commit interlock of the permutation banks added PI-1.
 RS-1 comes from a layout of ``pfd_sch`` rather than from a review, and a review of the local reset
-release and the commit interlock added RV-1 to RV-3. Each row gives the failing case, its severity,
+release and the commit interlock added RV-1 to RV-3. EQ-1 comes from the routed-netlist checks. Each row gives the failing case, its severity,
 the fix now in the specification, and the test or run that covers it.
 A test named as planned has not been written yet.
 
@@ -191,4 +191,9 @@ RV-3    low      Bank 5 is valid with its full load. One more   A PERM_DATA past
                  bank 5 meanwhile passes validation and retires
                  PARITY. The documents said that such a commit
                  fails at once and that the bank stays invalid.
+EQ-1    medium   The equivalence check of the routed pfd_map    The synthesis of each unit keeps its stages,  make pnr-equiv-ctl, -map,
+                 ended undecided after 1,800 s with 50 compare  and the check reads them as hints. The        -ilv, -ic and -sch, each
+                 points of its arithmetic open, because the     control rule is off, because it refuses the   proved
+                 job gave the checker no hints.                 stage-2 copies of the local reset release,
+                                                                which are alike by design.
 ======= ======== ============================================== ============================================= =========================
