@@ -132,18 +132,18 @@ gate-level tests. The models need Python 3 with numpy and scipy.
 | synthesized netlist started from unknown values: control outputs known from the first rising edge in reset, ready outputs high after the fifth rising edge after the release | as specified | every control output known in every cycle, ready outputs high after the fifth edge, 12 seconds, 2.4 GB | `make gate-xstart` |
 | layout of `pfd_ctl`: worst setup slack WC / BC, worst hold slack WC / BC | no negative slack, every net routed, no DRC | 875 / 1,543 ps, 62.6 / 20.0 ps, 22,364 cells, 3,060 um2, 0 unrouted, 0 DRC | `make pnr-ctl` |
 | layout of `pfd_map` | same | 325 / 1,659 ps, 65.3 / 18.8 ps, 62,793 cells, 7,880 um2, 0 unrouted, 0 DRC | `make pnr-map` |
-| layout of `pfd_ilv` | same | 340 / 1,149 ps, 35.0 / 12.4 ps, 80,764 cells, 48 macros, 118,317 um2, 0 unrouted, 0 DRC | `make pnr-ilv` |
+| layout of `pfd_ilv` | same | 283 / 1,168 ps, 21.4 / 13.7 ps, 83,045 cells, 48 macros, 118,269 um2, 0 unrouted, 0 DRC | `make pnr-ilv` |
 | layout of `pfd_ic` | same | 157 / 1,506 ps, 64.3 / 16.6 ps, 197,464 cells, 3 macros, 24,501 um2, 0 unrouted, 0 DRC | `make pnr-ic` |
 | layout of `pfd_sch` | same | missed: -80.7 / 1,125 ps (WC total -523 ps), -422.7 / -258.0 ps on paths from input ports, 136,583 cells, 60 macros, 178,985 um2, 0 unrouted, 0 DRC | `make pnr-sch` |
-| routed netlist of each unit above against its RTL | proved | proved without the control rule (`tools/README.rst`): `pfd_ctl` in 14 s, `pfd_map` 281 s, `pfd_ilv` 56 s, `pfd_sch` 44 s, `pfd_ic` 320 s | `make pnr-equiv-<unit>` |
+| routed netlist of each unit above against its RTL | proved | proved without the control rule (`tools/README.rst`): `pfd_ctl` in 14 s, `pfd_map` 281 s, `pfd_ilv` 16 s, `pfd_sch` 44 s, `pfd_ic` 320 s | `make pnr-equiv-<unit>` |
 
 The QPSK BER figures count Eb per payload bit and receive antenna over 200 to 400 blocks per point
 (`dv/ber/README.rst`). The block is far past the size of one layout run, so `make pnr` lays it out
 unit by unit from one configuration and one set of constraints (`syn/README.rst`). Synthesis and
 the two gate-level tests were measured on the design with the local reset release, before the last
 changes to the permutation builder, and the gate-level tests run again in every CI run. The five
-units in the table were laid out whole, one run each, on the design with the local reset release,
-and `pfd_sch` misses setup and hold on paths from its input ports (`doc/known_issues.rst`).
+units in the table were laid out whole on the design with the local reset release, `pfd_ilv` again
+after the last changes to its permutation builder, and `pfd_sch` misses setup and hold on paths from its input ports (`doc/known_issues.rst`).
 `pfd_fft` was placed whole twice but does not route, and `pfd_slv` and `pfd_dec` have not been
 laid out. The
 synthesis, layout and simulation tools are described in `tools/README.rst`.
