@@ -10,7 +10,9 @@ VERILATOR_JOBS ?= 4
 
 # simulation
 SIM_TEAM := $(POPPY) sim --timescale 1ns/1ps
-SIM_VERILATOR := $(VERILATOR) --binary --timing --assert --timescale 1ns/1ps --x-initial unique --x-assign unique -Wno-fatal
+VERILATOR_BUILD_RULES := $(CURDIR)/tools/verilator_build.mk
+SIM_VERILATOR := $(VERILATOR) --binary --timing --assert --timescale 1ns/1ps --x-initial unique --x-assign unique -Wno-fatal \
+	-MAKEFLAGS "-f $(VERILATOR_BUILD_RULES)"
 
 COVERAGE_DIR ?= build/coverage
 VERILATOR_COVERAGE := $(VERILATOR)_coverage
