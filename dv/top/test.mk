@@ -115,6 +115,11 @@ top_verilator_build = mkdir -p $(TOP_VERILATOR_DIR) && flock $(TOP_VERILATOR_DIR
 		-Mdir $(TOP_VERILATOR_OBJ) -f dv/top/tb.f > $(TOP_VERILATOR_DIR)/build$(if $(COVERAGE),_cov).log 2>&1 || \
 		{ cat $(TOP_VERILATOR_DIR)/build$(if $(COVERAGE),_cov).log; exit 1; }'
 
+.PHONY: top-verilator-build
+
+top-verilator-build:
+	@$(call top_verilator_build)
+
 define top_test
 .PHONY: test-top-$(1)-sim test-top-$(1)-verilator
 
