@@ -10,6 +10,7 @@ import sys
 from collections import defaultdict
 
 POINT = re.compile(r"^C '(.*)' (\d+)$")
+UNBUILT = "dv/coverage_off.vlt"
 UNITS = ["fft", "slv", "ic", "map", "ilv", "dec", "ctl", "sch", "common", "top"]
 
 
@@ -47,6 +48,17 @@ def read_waivers(path):
     return waivers, problems
 
 
+def read_unbuilt(path):
+    names = set()
+    if os.path.isfile(path):
+        with open(path) as handle:
+            for line in handle:
+                match = re.match(r'^\s*coverage_off\s+-file\s+"\*?([^"]+)"', line)
+                if match:
+                    names.add(os.path.normpath(match.group(1)))
+    return names
+
+
 def fields(text):
     result = {}
     for item in text.split("\x01"):
@@ -74,6 +86,16 @@ def main():
     macros = read_file_list("rtl/macros_sim.f") if os.path.isfile("rtl/macros_sim.f") else set()
     waivers, problems = read_waivers(args.waivers)
     used = set()
+
+    # a file left out of the coverage build must carry a whole-file waiver with its reason
+    unbuilt = read_unbuilt(UNBUILT)
+    for name in sorted(unbuilt):
+        whole = [index for index, (path, first, last, _) in enumerate(waivers)
+                 if path == name and first == 1 and last == 1 << 30]
+        if whole:
+            used.update(whole)
+        else:
+            problems.append(f"{UNBUILT}: {name} has no whole-file waiver in {args.waivers}")
 
     def waived(name, line):
         for index, (path, first, last, _) in enumerate(waivers):
