@@ -16,7 +16,9 @@ SIM_VERILATOR := $(VERILATOR) --binary --timing --assert --timescale 1ns/1ps --x
 
 COVERAGE_DIR ?= build/coverage
 VERILATOR_COVERAGE := $(VERILATOR)_coverage
-VERILATOR_COVERAGE_BUILD := $(if $(COVERAGE),--coverage-line --coverage-user)
+# the waived constant tables are left out of the coverage build, where each arm of their case
+# statements would get a counter and g++ would spend many minutes on the result
+VERILATOR_COVERAGE_BUILD := $(if $(COVERAGE),--coverage-line --coverage-user dv/coverage_off.vlt)
 VERILATOR_COVERAGE_RUN = $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE_DIR)/$(notdir $(1)).dat)
 
 # a run passes when the simulator exits 0 and the testbench printed its pass line
