@@ -59,6 +59,13 @@ def read_unbuilt(path):
     return names
 
 
+def is_structural(path):
+    with open(path) as handle:
+        text = re.sub(r"/\*.*?\*/", "", handle.read(), flags=re.S)
+    text = re.sub(r"//.*", "", text)
+    return not re.search(r"\b(always|always_ff|always_comb|always_latch|initial|function|task)\b", text)
+
+
 def fields(text):
     result = {}
     for item in text.split("\x01"):
@@ -130,11 +137,16 @@ def main():
                     if not waived(name, number):
                         lines[name][number] = lines[name].get(number, 0) + count
 
-    # a design file that no test compiled is not covered at all
+    # a design file that no test compiled is not covered at all; a file of instances and continuous
+    # assignments alone has no line or branch that Verilator counts
+    structural = set()
     for name in sorted(read_file_list("rtl/pfd.f") - macros):
         whole = any(path == name and first == 1 and last == 1 << 30 for path, first, last, _ in waivers)
         if name.endswith(".v") and unit_of(name) and name not in lines and not whole:
-            problems.append(f"{name} was not measured by any test")
+            if is_structural(name):
+                structural.add(name)
+            else:
+                problems.append(f"{name} was not measured by any test")
 
     for index, (path, first, last, _) in enumerate(waivers):
         if index not in used:
@@ -169,8 +181,11 @@ def main():
     for unit in UNITS:
         hit_lines, all_lines, hit_branches, all_branches = per_unit[unit]
         if all_lines == 0:
-            print(f"{unit:<8} no line measured")
-            failed = True
+            if any(unit_of(name) == unit for name in structural):
+                print(f"{unit:<8} instances and continuous assignments only, nothing to count")
+            else:
+                print(f"{unit:<8} no line measured")
+                failed = True
             continue
         line_share = 100.0 * hit_lines / all_lines
         branch_share = 100.0 * hit_branches / all_branches if all_branches else 100.0
@@ -182,6 +197,9 @@ def main():
     totals = [sum(values[i] for values in per_unit.values()) for i in range(4)]
     print(f"{'total':<8} lines {percent(totals[0], totals[1]):>18}  branches "
           f"{percent(totals[2], totals[3]):>18}  (required {args.minimum:g}% per unit)")
+
+    if structural:
+        print("instances and continuous assignments only: " + ", ".join(sorted(structural)))
 
     if args.detail:
         with open(args.detail, "w") as handle:
