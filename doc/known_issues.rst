@@ -30,20 +30,33 @@ Missed targets
 - Equivalence of the routed netlists. Only that of ``pfd_ctl`` has been proved equal to its RTL.
   The check of ``pfd_map`` ended undecided after its 1,800 s budget, with 50 compare points of
   its arithmetic open, and the others have not been run.
-- Line and branch coverage. ``make coverage`` has not finished on the top-level tests, because the
-  Verilator models of ``tb_top`` and ``tb_fft`` built with coverage each compile one generated file
-  (about 10 MB for ``tb_top``) for over 30 CPU minutes, and the ``tb_top`` build did not finish
-  within an hour on a loaded machine. The figures of ``ic``, ``ilv``, ``ctl``, ``sch`` and the top
-  level are therefore unknown, the cover points of ``dv/test_plan.rst`` have not been counted, and
-  coverage is not a step of CI. The unit tests alone reach 96% or more of the lines and branches of
-  the modules that they build in ``fft``, ``slv``, ``map``, ``dec`` and ``common``. Of what they
-  miss, the 32-bit age counter of ``pfd_fft_framer`` saturates only after 2^32 cycles.
+- Cover points. After every Verilator test of CI has run with coverage (``make coverage``),
+  ``make coverage-report`` finds 9 of the 101 cover points of ``dv/test_plan.rst`` never hit, so
+  the report, and with it CI, fails. No test has been added for them yet:
+
+  - ``cover_abort_gather``
+  - ``cover_ant2_bad_check``
+  - ``cover_early_termination_5``
+  - ``cover_flush_retire_aborted``
+  - ``cover_mixed_cap1``
+  - ``cover_parity_ic``
+  - ``cover_rebuild_ends_processing``
+  - ``cover_rebuild_idle``
+  - ``cover_rebuild_processing``
+
+  Every unit is above 90% of its lines and branches (README). Of what is missed, the 32-bit age
+  counters of ``pfd_fft_framer`` and ``pfd_sch_estfrm`` saturate only after 2^32 cycles.
 
 - CI time. A run of ``.ci/run`` on a clean clone took about 68 minutes on the 8-core development
-  machine, against an aim of 60. The test lane alone took 3,830 s, and its slots waited for the
-  single Verilator build of ``tb_top`` for about 28 minutes of that. The lint, elaboration and
-  proof lane took 1,600 s and the mutant lane 1,091 s beside it. Other work ran on the machine
-  during part of that run.
+  machine, against an aim of 60, before the Verilator tests were built with coverage. Its test lane
+  took 3,830 s, and its slots waited about 28 minutes of that for the single Verilator build of
+  ``tb_top``. That build, now compiled with the testbench's main thread at ``-O0``, takes 376 s
+  (``make top-verilator-build``), against 950 s for the old build on the same machine, and its
+  coverage build, which CI now uses, takes 615 s (``make top-verilator-build COVERAGE=1``). Other
+  work loaded the machine during these builds (load averages of 6 to 30 for the old build, 11 to 18
+  and 20 to 45 for the new ones). All 53 top-level tests ran with coverage in 2,396 s on four slots
+  at a load average of about 25. ``.ci/run`` has not been run whole since, so the time of a run is
+  not known.
 
 Features not yet built
 ----------------------

@@ -84,14 +84,17 @@ What runs today, bit-exact against the bit-true model in both simulators:
 
 ## Building and testing
 
-The test command is
+The test commands are
 
 ```
-make lint test elab mutants formal
+make test coverage-report COVERAGE=1
+make lint elab mutants formal
 ```
 
-and `.ci/run` runs its steps in three lanes side by side (the tests, the mutants, and lint,
-elaboration and the proofs).
+and `.ci/run` runs its steps in three lanes side by side (the tests and the coverage report, the
+mutants, and lint, elaboration and the proofs). With `COVERAGE=1` the Verilator models are built
+with line and branch coverage, so that every test runs once in each simulator and
+`make coverage-report` reads what the Verilator runs counted.
 
 `make lint` runs Verilator and slang on each unit and on the whole design, `make test` runs the
 unit and top-level testbenches in both simulators, the model self-checks and a short BER
@@ -101,11 +104,10 @@ faults of `dv/mutants/mutants.tsv` to copies of the tree for the units listed in
 `dv/mutants/enabled_units.txt` and requires the named test to catch each one, or a proof, by the
 equivalence checker or by a formal miter of the changed module against the original, that the
 change is equal to the original. `make formal` runs the proofs of `formal/README.rst`.
-`make coverage` runs the Verilator tests with coverage and then `make coverage-report`, which
-requires 90% of the lines and branches of each unit and every cover point of the test plan
-(`dv/test_plan.rst`). It is not part of CI yet (`doc/known_issues.rst`). `make synth`,
-`make pnr`, `make ber` and `make ber-qam` also run outside CI. The models need Python 3 with
-numpy and scipy.
+`make coverage-report` requires 90% of the lines and branches of each unit and every cover point
+of the test plan (`dv/test_plan.rst`), and `make coverage` runs only the Verilator tests with
+coverage and then the report. `make synth`, `make pnr`, `make ber` and `make ber-qam` also run
+outside CI. The models need Python 3 with numpy and scipy.
 
 ## Results
 
@@ -128,6 +130,8 @@ numpy and scipy.
 | layout of `pfd_map` | same | 268 / 1,634 ps, 61.6 / 17.6 ps, 62,663 cells, 0 unrouted, 0 DRC | `make pnr-map` |
 | layout of `pfd_ic` | same | 256 / 1,549 ps, 66.2 / 17.2 ps, 192,527 cells, 3 macros, 0 unrouted, 0 DRC | `make pnr-ic` |
 | layout of `pfd_ilv` | same | 185 / 1,217 ps, 27.4 / 11.7 ps, 91,446 cells, 48 macros, 0 unrouted, 0 DRC | `make pnr-ilv` |
+| cover points of `dv/test_plan.rst` | every point hit | 92 of 101 hit (`doc/known_issues.rst`) | `make coverage` |
+| Verilator build of `tb_top` with 4 jobs, without / with coverage | none set | 376 s / 615 s beside other work (load average 11 to 18 / 20 to 45) | `make top-verilator-build` (`COVERAGE=1`) |
 | layout of `pfd_sch` | same | missed: setup 205 / 1,083 ps, hold -629 / -359 ps on the removal paths from `rst_n`, 109,353 cells, 60 macros, 0 unrouted, 0 DRC | `make pnr-sch` |
 
 The QPSK BER figures count Eb per payload bit and receive antenna over 200 to 400 blocks per point
@@ -139,6 +143,22 @@ and `pfd_dec` have not been laid out. Of the routed netlists, that of `pfd_ctl` 
 its RTL, the check of `pfd_map` was undecided after its 1,800 s budget, and the others have not
 been checked. The
 synthesis, layout and simulation tools are described in `tools/README.rst`.
+
+Line and branch coverage over the Verilator runs of every unit and top-level test, with the
+generated constant tables excluded (`dv/coverage_waivers.txt`), target 90% of each in every unit,
+measured by `make coverage`, which runs the same Verilator tests as CI:
+
+| unit | lines | branches |
+|---|---|---|
+| `pfd_fft` | 99.4% (536 of 539) | 97.4% (185 of 190) |
+| `pfd_slv` | 100.0% (394 of 394) | 100.0% (168 of 168) |
+| `pfd_ic` | 100.0% (327 of 327) | 100.0% (142 of 142) |
+| `pfd_map` | 100.0% (286 of 286) | 99.2% (121 of 122) |
+| `pfd_ilv` | 100.0% (618 of 618) | 99.4% (157 of 158) |
+| `pfd_dec` | 99.6% (546 of 548) | 100.0% (177 of 177) |
+| `pfd_ctl` | 100.0% (382 of 382) | 99.4% (169 of 170) |
+| `pfd_sch` | 99.0% (819 of 827) | 97.5% (311 of 319) |
+| common modules | 100.0% (122 of 122) | 94.6% (53 of 56) |
 
 ## Known issues
 
