@@ -9,6 +9,7 @@ TOP_TESTS := eight-users:top_eight_users_cap1 \
 	reset-mid-traffic:top_back_to_back \
 	recovery:top_recovery \
 	early-termination:top_early_termination \
+	early-termination-five:top_early_termination_five \
 	zero-user:top_zero_user \
 	zero-gain-user:top_zero_gain_user \
 	sui5-two-antennas:top_sui5_two_antennas \
@@ -25,6 +26,7 @@ TOP_TESTS := eight-users:top_eight_users_cap1 \
 	registers-irq:top_ctl_registers \
 	parity:top_parity \
 	qam-mixed:top_qam_mixed \
+	qam-mixed-cap1:top_qam_mixed_cap1 \
 	qam-one-early:top_qam_one_early \
 	qam-all-early:top_qam_all_early \
 	qam-cap1:top_qam_cap1 \
@@ -36,6 +38,7 @@ TOP_TESTS := eight-users:top_eight_users_cap1 \
 	watchdog:top_ctl_watchdog \
 	framing:top_framing \
 	framing-run-ahead:top_framing \
+	bad-check-ports:top_bad_check_ports \
 	missing-back-to-back:top_missing_back_to_back \
 	timeout:top_timeout \
 	timeout-quiet:top_timeout_quiet \
@@ -74,6 +77,7 @@ TOP_ARGS_abort := +ctl_test=abort +max_cycles=3000000
 TOP_ARGS_watchdog := +ctl_test=watchdog +max_cycles=1500000
 TOP_ARGS_framing := +registers_with_blocks +aligned_blocks +max_cycles=2000000
 TOP_ARGS_framing-run-ahead := +registers_with_blocks +max_cycles=2000000
+TOP_ARGS_bad-check-ports := +aligned_blocks +max_cycles=1500000
 TOP_ARGS_missing-back-to-back := +aligned_blocks +gap_percent=0 +max_cycles=1000000
 TOP_ARGS_timeout := +aligned_blocks +max_cycles=1500000
 TOP_ARGS_timeout-quiet := +aligned_blocks +max_cycles=1500000
