@@ -118,7 +118,6 @@ module pfd_cover_points (
     input logic         ctl_abort_valid,
     input logic         ctl_abort_all,
     input logic [  7:0] ctl_abort_tag,
-    input logic         ctl_perm_commit,
     input logic         sch_job_take,
     input logic         sch_retire_valid,
     input logic [  3:0] sch_retire_code,
@@ -151,7 +150,7 @@ module pfd_cover_points (
     input logic         sch_gather_start,
     input logic         ilv_gather_valid,
     input logic         ilv_gather_last,
-    input logic         ilv_perm_busy,
+    input logic         ilv_perm_rebuild,
     input logic         fft_perr,
     input logic         ic_perr,
     input logic         ilv_perr,
@@ -569,39 +568,26 @@ module pfd_cover_points (
   cover_retire_parity :
   cover property (@(posedge clk) disable iff (!rst_n) sch_retire_valid && sch_retire_code == CodeParity);
 
-  // a build that no commit asked for is a rebuild after a parity error
-  logic commit_asked;
-  logic busy_before;
-  logic rebuilding;
+  // a rebuild raises ilv_perm_rebuild and never ilv_perm_busy
+  logic rebuild_before;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      commit_asked <= 1'b0;
-      busy_before <= 1'b0;
-      rebuilding <= 1'b0;
+      rebuild_before <= 1'b0;
     end else begin
-      busy_before <= ilv_perm_busy;
-      if (ilv_perm_busy && !busy_before) begin
-        rebuilding <= !commit_asked && !ctl_perm_commit;
-        commit_asked <= 1'b0;
-      end else if (ctl_perm_commit) begin
-        commit_asked <= 1'b1;
-      end
-      if (!ilv_perm_busy) begin
-        rebuilding <= 1'b0;
-      end
+      rebuild_before <= ilv_perm_rebuild;
     end
   end
 
   cover_rebuild_idle :
-  cover property (@(posedge clk) disable iff (!rst_n) rebuilding && !sch_busy_proc);
+  cover property (@(posedge clk) disable iff (!rst_n) ilv_perm_rebuild && !sch_busy_proc);
 
   cover_rebuild_processing :
-  cover property (@(posedge clk) disable iff (!rst_n) rebuilding && sch_busy_proc);
+  cover property (@(posedge clk) disable iff (!rst_n) ilv_perm_rebuild && sch_busy_proc);
 
   cover_rebuild_ends_processing :
   cover property (@(posedge clk) disable iff (!rst_n)
-    busy_before && !ilv_perm_busy && rebuilding && sch_busy_proc);
+    rebuild_before && !ilv_perm_rebuild && sch_busy_proc);
 
   logic [11:0] read_address;
 
@@ -926,7 +912,6 @@ bind pfd_top pfd_cover_points u_cover_points (
     .ctl_abort_valid     (ctl_abort_valid),
     .ctl_abort_all       (ctl_abort_all),
     .ctl_abort_tag       (ctl_abort_tag),
-    .ctl_perm_commit     (ctl_perm_commit),
     .sch_job_take        (sch_job_take),
     .sch_retire_valid    (sch_retire_valid),
     .sch_retire_code     (sch_retire_code),
@@ -959,7 +944,7 @@ bind pfd_top pfd_cover_points u_cover_points (
     .sch_gather_start    (sch_gather_start),
     .ilv_gather_valid    (ilv_gather_valid),
     .ilv_gather_last     (ilv_gather_last),
-    .ilv_perm_busy       (ilv_perm_busy),
+    .ilv_perm_rebuild    (ilv_perm_rebuild),
     .fft_perr            (fft_perr),
     .ic_perr             (ic_perr),
     .ilv_perr            (ilv_perr),
