@@ -31,18 +31,12 @@ Missed targets
   The check of ``pfd_map`` ended undecided after its 1,800 s budget, with 50 compare points of
   its arithmetic open, and the others have not been run.
 - Cover points. After every Verilator test of CI has run with coverage (``make coverage``),
-  ``make coverage-report`` finds 9 of the 101 cover points of ``dv/test_plan.rst`` never hit, so
-  the report, and with it CI, fails. No test has been added for them yet:
+  ``make coverage-report`` finds 3 of the 101 cover points of ``dv/test_plan.rst`` never hit, so
+  the report, and with it CI, fails:
 
-  - ``cover_abort_gather``
-  - ``cover_ant2_bad_check``
-  - ``cover_early_termination_5``
-  - ``cover_flush_retire_aborted``
-  - ``cover_mixed_cap1``
-  - ``cover_parity_ic``
-  - ``cover_rebuild_ends_processing``
-  - ``cover_rebuild_idle``
-  - ``cover_rebuild_processing``
+  - ``cover_abort_gather``: no abort arrives during a soft-symbol gather.
+  - ``cover_flush_retire_aborted``: no flushed job retires ABORTED.
+  - ``cover_parity_ic``: ``top-parity`` flips no bit in the residual buffer of ``pfd_ic``.
 
   Every unit is above 90% of its lines and branches (README). Of what is missed, the 32-bit age
   counters of ``pfd_fft_framer`` and ``pfd_sch_estfrm`` saturate only after 2^32 cycles.
@@ -50,13 +44,12 @@ Missed targets
 - CI time. A run of ``.ci/run`` on a clean clone took about 68 minutes on the 8-core development
   machine, against an aim of 60, before the Verilator tests were built with coverage. Its test lane
   took 3,830 s, and its slots waited about 28 minutes of that for the single Verilator build of
-  ``tb_top``. That build, now compiled with the testbench's main thread at ``-O0``, takes 376 s
-  (``make top-verilator-build``), against 950 s for the old build on the same machine, and its
-  coverage build, which CI now uses, takes 615 s (``make top-verilator-build COVERAGE=1``). Other
-  work loaded the machine during these builds (load averages of 6 to 30 for the old build, 11 to 18
-  and 20 to 45 for the new ones). All 53 top-level tests ran with coverage in 2,396 s on four slots
-  at a load average of about 25. ``.ci/run`` has not been run whole since, so the time of a run is
-  not known.
+  ``tb_top``. With the testbench's main thread compiled at ``-O0``, that build took 150 s against
+  553 s for the old one, both on the otherwise idle machine (``make top-verilator-build``). The
+  coverage build, which CI now uses in its place, took 291 s (``make top-verilator-build
+  COVERAGE=1``). The 53 top-level tests before the last three were added ran with coverage in
+  2,396 s on four slots beside other work at a load average of about 25. ``.ci/run`` has not been
+  run whole since, so the time of a run is not known.
 
 Features not yet built
 ----------------------
