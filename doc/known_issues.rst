@@ -46,8 +46,8 @@ Missed targets
   took 3,830 s, and its slots waited about 28 minutes of that for the single Verilator build of
   ``tb_top``. With the testbench's main thread compiled at ``-O0``, that build took 150 s against
   553 s for the old one, both on the otherwise idle machine (``make top-verilator-build``). The
-  coverage build, which CI now uses in its place, took 291 s (``make top-verilator-build
-  COVERAGE=1``). The 53 top-level tests before the last three were added ran with coverage in
+  coverage build, which CI now uses in its place, took 291 s while the load average fell from 8
+  to 2 (``make top-verilator-build COVERAGE=1``). The 53 top-level tests before the last three were added ran with coverage in
   2,396 s on four slots beside other work at a load average of about 25. ``.ci/run`` has not been
   run whole since, so the time of a run is not known.
 

@@ -131,7 +131,7 @@ outside CI. The models need Python 3 with numpy and scipy.
 | layout of `pfd_ic` | same | 256 / 1,549 ps, 66.2 / 17.2 ps, 192,527 cells, 3 macros, 0 unrouted, 0 DRC | `make pnr-ic` |
 | layout of `pfd_ilv` | same | 185 / 1,217 ps, 27.4 / 11.7 ps, 91,446 cells, 48 macros, 0 unrouted, 0 DRC | `make pnr-ilv` |
 | cover points of `dv/test_plan.rst` | every point hit | 98 of 101 hit (`doc/known_issues.rst`) | `make coverage` |
-| Verilator build of `tb_top` with 4 jobs, without / with coverage | none set | 150 s / 291 s on the otherwise idle machine (553 s without coverage before the main thread was compiled at `-O0`) | `make top-verilator-build` (`COVERAGE=1`) |
+| Verilator build of `tb_top` with 4 jobs, without / with coverage | none set | 150 s / 291 s at a load average of 1 to 2 / 8 to 2 (553 s without coverage at 2 to 1 before the main thread was compiled at `-O0`) | `make top-verilator-build` (`COVERAGE=1`) |
 | layout of `pfd_sch` | same | missed: setup 205 / 1,083 ps, hold -629 / -359 ps on the removal paths from `rst_n`, 109,353 cells, 60 macros, 0 unrouted, 0 DRC | `make pnr-sch` |
 
 The QPSK BER figures count Eb per payload bit and receive antenna over 200 to 400 blocks per point
