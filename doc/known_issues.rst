@@ -52,20 +52,26 @@ Missed targets
   netlists are not checked. The rule refuses the stage-2 flops of ``pfd_rst_local``, which are
   alike by design, because the checker pairs them all with one register of the reference
   (``tools/README.rst``).
-- Line and branch coverage. ``make coverage`` has not finished on the top-level tests, because the
-  Verilator models of ``tb_top`` and ``tb_fft`` built with coverage each compile one generated file
-  (about 10 MB for ``tb_top``) for over 30 CPU minutes, and the ``tb_top`` build did not finish
-  within an hour on a loaded machine. The figures of ``ic``, ``ilv``, ``ctl``, ``sch`` and the top
-  level are therefore unknown, the cover points of ``dv/test_plan.rst`` have not been counted, and
-  coverage is not a step of CI. The unit tests alone reach 96% or more of the lines and branches of
-  the modules that they build in ``fft``, ``slv``, ``map``, ``dec`` and ``common``. Of what they
-  miss, the 32-bit age counter of ``pfd_fft_framer`` saturates only after 2^32 cycles.
+- Cover points. After every Verilator test of CI has run with coverage (``make coverage``),
+  ``make coverage-report`` finds 3 of the 101 cover points of ``dv/test_plan.rst`` never hit, so
+  the report, and with it CI, fails:
+
+  - ``cover_abort_gather``: no abort arrives during a soft-symbol gather.
+  - ``cover_flush_retire_aborted``: no flushed job retires ABORTED.
+  - ``cover_parity_ic``: ``top-parity`` flips no bit in the residual buffer of ``pfd_ic``.
+
+  Every unit is above 90% of its lines and branches (README). Of what is missed, the 32-bit age
+  counters of ``pfd_fft_framer`` and ``pfd_sch_estfrm`` saturate only after 2^32 cycles.
 
 - CI time. A run of ``.ci/run`` on a clean clone took about 68 minutes on the 8-core development
-  machine, against an aim of 60. The test lane alone took 3,830 s, and its slots waited for the
-  single Verilator build of ``tb_top`` for about 28 minutes of that. The lint, elaboration and
-  proof lane took 1,600 s and the mutant lane 1,091 s beside it. Other work ran on the machine
-  during part of that run.
+  machine, against an aim of 60, before the Verilator tests were built with coverage. Its test lane
+  took 3,830 s, and its slots waited about 28 minutes of that for the single Verilator build of
+  ``tb_top``. With the testbench's main thread compiled at ``-O0``, that build took 150 s against
+  553 s for the old one, both on the otherwise idle machine (``make top-verilator-build``). The
+  coverage build, which CI now uses in its place, took 291 s while the load average fell from 8
+  to 2 (``make top-verilator-build COVERAGE=1``). The 53 top-level tests before the last three were added ran with coverage in
+  2,396 s on four slots beside other work at a load average of about 25. ``.ci/run`` has not been
+  run whole since, so the time of a run is not known.
 
 Features not yet built
 ----------------------

@@ -10,6 +10,7 @@ import sys
 from collections import defaultdict
 
 POINT = re.compile(r"^C '(.*)' (\d+)$")
+UNBUILT = "dv/coverage_off.vlt"
 UNITS = ["fft", "slv", "ic", "map", "ilv", "dec", "ctl", "sch", "common", "top"]
 
 
@@ -47,6 +48,24 @@ def read_waivers(path):
     return waivers, problems
 
 
+def read_unbuilt(path):
+    names = set()
+    if os.path.isfile(path):
+        with open(path) as handle:
+            for line in handle:
+                match = re.match(r'^\s*coverage_off\s+-file\s+"\*?([^"]+)"', line)
+                if match:
+                    names.add(os.path.normpath(match.group(1)))
+    return names
+
+
+def is_structural(path):
+    with open(path) as handle:
+        text = re.sub(r"/\*.*?\*/", "", handle.read(), flags=re.S)
+    text = re.sub(r"//.*", "", text)
+    return not re.search(r"\b(always|always_ff|always_comb|always_latch|initial|function|task)\b", text)
+
+
 def fields(text):
     result = {}
     for item in text.split("\x01"):
@@ -74,6 +93,16 @@ def main():
     macros = read_file_list("rtl/macros_sim.f") if os.path.isfile("rtl/macros_sim.f") else set()
     waivers, problems = read_waivers(args.waivers)
     used = set()
+
+    # a file left out of the coverage build must carry a whole-file waiver with its reason
+    unbuilt = read_unbuilt(UNBUILT)
+    for name in sorted(unbuilt):
+        whole = [index for index, (path, first, last, _) in enumerate(waivers)
+                 if path == name and first == 1 and last == 1 << 30]
+        if whole:
+            used.update(whole)
+        else:
+            problems.append(f"{UNBUILT}: {name} has no whole-file waiver in {args.waivers}")
 
     def waived(name, line):
         for index, (path, first, last, _) in enumerate(waivers):
@@ -108,11 +137,16 @@ def main():
                     if not waived(name, number):
                         lines[name][number] = lines[name].get(number, 0) + count
 
-    # a design file that no test compiled is not covered at all
+    # a design file that no test compiled is not covered at all; a file of instances and continuous
+    # assignments alone has no line or branch that Verilator counts
+    structural = set()
     for name in sorted(read_file_list("rtl/pfd.f") - macros):
         whole = any(path == name and first == 1 and last == 1 << 30 for path, first, last, _ in waivers)
         if name.endswith(".v") and unit_of(name) and name not in lines and not whole:
-            problems.append(f"{name} was not measured by any test")
+            if is_structural(name):
+                structural.add(name)
+            else:
+                problems.append(f"{name} was not measured by any test")
 
     for index, (path, first, last, _) in enumerate(waivers):
         if index not in used:
@@ -147,8 +181,11 @@ def main():
     for unit in UNITS:
         hit_lines, all_lines, hit_branches, all_branches = per_unit[unit]
         if all_lines == 0:
-            print(f"{unit:<8} no line measured")
-            failed = True
+            if any(unit_of(name) == unit for name in structural):
+                print(f"{unit:<8} instances and continuous assignments only, nothing to count")
+            else:
+                print(f"{unit:<8} no line measured")
+                failed = True
             continue
         line_share = 100.0 * hit_lines / all_lines
         branch_share = 100.0 * hit_branches / all_branches if all_branches else 100.0
@@ -160,6 +197,9 @@ def main():
     totals = [sum(values[i] for values in per_unit.values()) for i in range(4)]
     print(f"{'total':<8} lines {percent(totals[0], totals[1]):>18}  branches "
           f"{percent(totals[2], totals[3]):>18}  (required {args.minimum:g}% per unit)")
+
+    if structural:
+        print("instances and continuous assignments only: " + ", ".join(sorted(structural)))
 
     if args.detail:
         with open(args.detail, "w") as handle:

@@ -84,14 +84,17 @@ What runs today, bit-exact against the bit-true model in both simulators:
 
 ## Building and testing
 
-The test command is
+The test commands are
 
 ```
-make lint test elab gate-sim gate-xstart mutants formal
+make test coverage-report COVERAGE=1
+make lint elab gate-sim gate-xstart mutants formal
 ```
 
-and `.ci/run` runs its steps in three lanes side by side (the tests, the mutants, and lint,
-elaboration, the gate-level tests and the proofs).
+and `.ci/run` runs its steps in three lanes side by side (the tests and the coverage report, the
+mutants, and lint, elaboration, the gate-level tests and the proofs). With `COVERAGE=1` the
+Verilator models are built with line and branch coverage, so that every test runs once in each
+simulator and `make coverage-report` reads what the Verilator runs counted.
 
 `make lint` runs Verilator and slang on each unit and on the whole design, `make test` runs the unit
 and top-level testbenches in both simulators, the model self-checks and a short BER comparison,
@@ -103,11 +106,11 @@ in the simulator, one top-level case against the model and a start from unknown 
 tree for the units listed in `dv/mutants/enabled_units.txt` and requires the named test to catch
 each one, or a proof, by the equivalence checker or by a formal miter of the changed module against
 the original, that the change is equal to the original. `make formal` runs the proofs of
-`formal/README.rst`. `make coverage` runs the Verilator tests with coverage and then `make
-coverage-report`, which requires 90% of the lines and branches of each unit and every cover point of
-the test plan (`dv/test_plan.rst`). It is not part of CI yet (`doc/known_issues.rst`). `make pnr`,
-`make ber` and `make ber-qam` also run outside CI, and `make synth` runs there only for the
-gate-level tests. The models need Python 3 with numpy and scipy.
+`formal/README.rst`. `make coverage-report` requires 90% of the lines and branches of each unit and
+every cover point of the test plan (`dv/test_plan.rst`), and `make coverage` runs only the
+Verilator tests with coverage and then the report. `make pnr`, `make ber` and `make ber-qam` also
+run outside CI, and `make synth` runs there only for the gate-level tests. The models need Python 3
+with numpy and scipy.
 
 ## Results
 
@@ -136,6 +139,8 @@ gate-level tests. The models need Python 3 with numpy and scipy.
 | layout of `pfd_ic` | same | 157 / 1,506 ps, 64.3 / 16.6 ps, 197,464 cells, 3 macros, 24,501 um2, 0 unrouted, 0 DRC | `make pnr-ic` |
 | layout of `pfd_sch` | same | missed: -80.7 / 1,125 ps (WC total -523 ps), -422.7 / -258.0 ps on paths from input ports, 136,583 cells, 60 macros, 178,985 um2, 0 unrouted, 0 DRC | `make pnr-sch` |
 | routed netlist of each unit above against its RTL | proved | proved without the control rule (`tools/README.rst`): `pfd_ctl` in 14 s, `pfd_map` 281 s, `pfd_ilv` 16 s, `pfd_sch` 44 s, `pfd_ic` 320 s | `make pnr-equiv-<unit>` |
+| cover points of `dv/test_plan.rst` | every point hit | 98 of 101 hit (`doc/known_issues.rst`) | `make coverage` |
+| Verilator build of `tb_top` with 4 jobs, without / with coverage | none set | 150 s / 291 s at a load average of 1 to 2 / 8 to 2 (553 s without coverage at 2 to 1 before the main thread was compiled at `-O0`) | `make top-verilator-build` (`COVERAGE=1`) |
 
 The QPSK BER figures count Eb per payload bit and receive antenna over 200 to 400 blocks per point
 (`dv/ber/README.rst`). The block is far past the size of one layout run, so `make pnr` lays it out
@@ -147,6 +152,22 @@ after the last changes to its permutation builder, and `pfd_sch` misses setup an
 `pfd_fft` was placed whole twice but does not route, and `pfd_slv` and `pfd_dec` have not been
 laid out. The
 synthesis, layout and simulation tools are described in `tools/README.rst`.
+
+Line and branch coverage over the Verilator runs of every unit and top-level test, with the
+generated constant tables excluded (`dv/coverage_waivers.txt`), target 90% of each in every unit,
+measured by `make coverage`, which runs the same Verilator tests as CI:
+
+| unit | lines | branches |
+|---|---|---|
+| `pfd_fft` | 99.4% (536 of 539) | 97.4% (185 of 190) |
+| `pfd_slv` | 100.0% (394 of 394) | 100.0% (168 of 168) |
+| `pfd_ic` | 100.0% (327 of 327) | 100.0% (142 of 142) |
+| `pfd_map` | 100.0% (286 of 286) | 99.2% (121 of 122) |
+| `pfd_ilv` | 100.0% (618 of 618) | 99.4% (157 of 158) |
+| `pfd_dec` | 99.6% (546 of 548) | 100.0% (177 of 177) |
+| `pfd_ctl` | 100.0% (382 of 382) | 99.4% (169 of 170) |
+| `pfd_sch` | 99.0% (819 of 827) | 97.5% (311 of 319) |
+| common modules | 100.0% (122 of 122) | 94.6% (53 of 56) |
 
 ## Known issues
 
