@@ -7,7 +7,8 @@ banks in one wide macro per bank added PB-1 to PB-4, a review of the abort and w
 specification added AW-1 to AW-11, a review of the flush after a processing watchdog expiry
 added FL-1 to FL-11, and a review of the commit interlock of the permutation banks added PI-1.
 RS-1 comes from a layout of ``pfd_sch`` rather than from a review, and a review of the local reset
-release and the commit interlock added RV-1 to RV-3. EQ-1 comes from the routed-netlist checks. Each row gives the failing case, its severity,
+release and the commit interlock added RV-1 to RV-3. EQ-1 comes from the routed-netlist checks and VB-1 from the
+measurement of the Verilator build. Each row gives the failing case, its severity,
 the fix now in the specification, and the test or run that covers it.
 A test named as planned has not been written yet.
 
@@ -196,4 +197,10 @@ EQ-1    medium   The equivalence check of the routed pfd_map    The synthesis of
                  points of its arithmetic open, because the     control rule is off, because it refuses the   proved
                  job gave the checker no hints.                 stage-2 copies of the local reset release,
                                                                 which are alike by design.
+VB-1    medium   The test lane of CI waited about 28 minutes    The file of the testbench's main thread is    make top-verilator-build
+                 for one Verilator build of tb_top, whose main  compiled at -O0 and the rest at -Os, and the  (COVERAGE=1), .ci/run
+                 thread, one coroutine of about 166,000 lines,  constant tables are left out of the coverage
+                 one compiler process took 903 s on at -Os,     build. The coverage build serves CI's
+                 and the coverage build did not finish within   Verilator runs.
+                 an hour, so coverage was no CI step.
 ======= ======== ============================================== ============================================= =========================
