@@ -59,11 +59,15 @@ What runs today, bit-exact against the bit-true model in both simulators:
   job queued behind aborted ones is offered to the framers in the cycle after the abort.
 - 16 permutation banks of either kind in one wide macro each, loaded over AXI4-Lite, with the
   inverse built and checked on commit and a direction damaged by a parity error rebuilt from the
-  other. STATUS shows a build or rebuild in progress and its bank. Two trellis tables of up to 16 states and 8 branches per state with parallel
+  other. A build never takes a bank from a decoder pass or gather that reads it, and passes and
+  gathers on a bank wait for its commit or rebuild. A load past the table length invalidates the
+  bank. STATUS shows a build or rebuild in progress and its bank. Two trellis tables of up to 16 states and 8 branches per state with parallel
   transitions. Writes to a table that a queued or active job uses are refused.
 - Parity on every buffer. A parity error ends the job with status PARITY through the same path as
   an abort.
-- No port accepts a transfer during reset, and every port accepts in the first cycle after it.
+- No port accepts a transfer during reset, and every port accepts from the sixth rising edge after
+  its release. Each unit registers the synchronized reset locally, so that the reset of its flops
+  is timed on the unit's own clock tree.
 - A pivot floor on the solver with clamps counted per job, symmetric LLR and metric saturation, and
   soft-symbol variance held within 0 and Es.
 
