@@ -2796,6 +2796,7 @@
       "abort-start-beats": ctl_abort_start_test();
       "perm-rebuild-wait": ctl_perm_rebuild_wait_test();
       "perm-commit-interlock": ctl_perm_commit_interlock_test();
+      "perm-commit-damage": ctl_commit_damage_test();
       default: $fatal(1, "no test %s", ctl_test);
     endcase
     check(packet_now.size() == 0, $sformatf("%0d words of an unfinished packet", packet_now.size()));

@@ -28,6 +28,10 @@
   task automatic ctl_expiry_retire_test();
     $fatal(1, "the fault tests watch and hold nets inside pfd_top, so they need the unit hierarchy");
   endtask
+
+  task automatic ctl_commit_damage_test();
+    $fatal(1, "the fault tests watch and hold nets inside pfd_top, so they need the unit hierarchy");
+  endtask
 `else
   localparam int FaultGatherLimit = 64;
   localparam int FaultFlushHold = 2000;
@@ -645,5 +649,339 @@
     ctl_send_blocks(sweep, 1'b1, 1'b1);
     ctl_clean_record(sweep);
     ctl_records_end();
+  endtask
+
+  // Commits of a bank with a damaged direction, and a load past the table length. The damaged
+  // directions come from flipped words read by a lane or a gather, and rebuilds of lower banks
+  // keep the builder busy, so the committed bank's own rebuild is still due at its PERM_COMMIT.
+  localparam int DamageInverseBank = 9;
+  localparam int DamageForwardBank = 10;
+  localparam int DamageLoadBank = 11;
+  localparam int DamageSideBank = 12;
+  localparam int DamageShortRun = 16;
+  localparam int DamageQuiet = 400;
+  localparam int DamageFailCycles = 4;
+  localparam int DamageRecordWait = 2000;
+
+  // runs of the STATUS build field seen by the polls: commit pending in bit 5, rebuild in bit 4,
+  // bank in bits 3:0
+  int damage_state[$];
+  int damage_first[$];
+  int damage_last[$];
+  int damage_invalid_reads = 0;
+
+  function automatic int damage_code(input logic [31:0] status);
+    return int'(status[CtlStatusBuild]) << 5 | int'(status[CtlStatusRebuild]) << 4 |
+        int'(status[CtlStatusBank+:4]);
+  endfunction
+
+  function automatic string damage_name(input int state);
+    case (state[5:4])
+      2'b11: return $sformatf("commit pending, rebuild of bank %0d", state[3:0]);
+      2'b10: return $sformatf("commit pending, build of bank %0d", state[3:0]);
+      2'b01: return $sformatf("rebuild of bank %0d", state[3:0]);
+      default: return state == 0 ? "idle" : $sformatf("idle with bank %0d", state[3:0]);
+    endcase
+  endfunction
+
+  function automatic string damage_list(input int states[$]);
+    string text = "";
+    foreach (states[index]) text = {text, index > 0 ? " -> " : "", damage_name(states[index])};
+    return text;
+  endfunction
+
+  task automatic damage_flip_inverse(input int bank);
+    case (bank)
+      2:
+      u_dut.u_ilv.u_perm.g_bank[2].u_bank.u_ram.g_macros.g_row[0].g_col[0].g_macro.u_macro.mem[133][0] =
+          ~u_dut.u_ilv.u_perm.g_bank[2].u_bank.u_ram.g_macros.g_row[0].g_col[0].g_macro.u_macro.mem[133][0];
+      3:
+      u_dut.u_ilv.u_perm.g_bank[3].u_bank.u_ram.g_macros.g_row[0].g_col[0].g_macro.u_macro.mem[133][0] =
+          ~u_dut.u_ilv.u_perm.g_bank[3].u_bank.u_ram.g_macros.g_row[0].g_col[0].g_macro.u_macro.mem[133][0];
+      4:
+      u_dut.u_ilv.u_perm.g_bank[4].u_bank.u_ram.g_macros.g_row[0].g_col[0].g_macro.u_macro.mem[133][0] =
+          ~u_dut.u_ilv.u_perm.g_bank[4].u_bank.u_ram.g_macros.g_row[0].g_col[0].g_macro.u_macro.mem[133][0];
+      5:
+      u_dut.u_ilv.u_perm.g_bank[5].u_bank.u_ram.g_macros.g_row[0].g_col[0].g_macro.u_macro.mem[133][0] =
+          ~u_dut.u_ilv.u_perm.g_bank[5].u_bank.u_ram.g_macros.g_row[0].g_col[0].g_macro.u_macro.mem[133][0];
+      6:
+      u_dut.u_ilv.u_perm.g_bank[6].u_bank.u_ram.g_macros.g_row[0].g_col[0].g_macro.u_macro.mem[133][0] =
+          ~u_dut.u_ilv.u_perm.g_bank[6].u_bank.u_ram.g_macros.g_row[0].g_col[0].g_macro.u_macro.mem[133][0];
+      7:
+      u_dut.u_ilv.u_perm.g_bank[7].u_bank.u_ram.g_macros.g_row[0].g_col[0].g_macro.u_macro.mem[133][0] =
+          ~u_dut.u_ilv.u_perm.g_bank[7].u_bank.u_ram.g_macros.g_row[0].g_col[0].g_macro.u_macro.mem[133][0];
+      9:
+      u_dut.u_ilv.u_perm.g_bank[9].u_bank.u_ram.g_macros.g_row[0].g_col[0].g_macro.u_macro.mem[133][0] =
+          ~u_dut.u_ilv.u_perm.g_bank[9].u_bank.u_ram.g_macros.g_row[0].g_col[0].g_macro.u_macro.mem[133][0];
+      12:
+      u_dut.u_ilv.u_perm.g_bank[12].u_bank.u_ram.g_macros.g_row[0].g_col[0].g_macro.u_macro.mem[133][0] =
+          ~u_dut.u_ilv.u_perm.g_bank[12].u_bank.u_ram.g_macros.g_row[0].g_col[0].g_macro.u_macro.mem[133][0];
+      default: $fatal(1, "no flip of bank %0d", bank);
+    endcase
+    $display("%0d: bank %0d: bit 0 of word 133 flipped", cycle, bank);
+  endtask
+
+  task automatic damage_clear_runs();
+    damage_state.delete();
+    damage_first.delete();
+    damage_last.delete();
+    damage_invalid_reads = 0;
+  endtask
+
+  // STATUS and PERM_VALID polled until the state is seen, or with a negative state until STATUS
+  // has shown no build or rebuild for DamageQuiet cycles
+  task automatic damage_poll(input int bank, input int wanted, input int limit, input string what);
+    logic [31:0] data;
+    logic [31:0] valid;
+    logic [1:0] response;
+    int start = cycle;
+    int quiet = -1;
+    int state;
+    bit found = 1'b0;
+    while (!found && cycle - start < limit) begin
+      ctl_status(data);
+      state = damage_code(data);
+      if (damage_state.size() == 0 || damage_state[$] != state) begin
+        damage_state.push_back(state);
+        damage_first.push_back(cycle);
+        damage_last.push_back(cycle);
+      end else begin
+        damage_last[$] = cycle;
+      end
+      axil_read(AddrPermValid, valid, response);
+      if (valid[bank] !== 1'b1) damage_invalid_reads++;
+      if (wanted >= 0) begin
+        found = state == wanted;
+      end else begin
+        if (state != 0) quiet = -1;
+        else if (quiet < 0) quiet = cycle;
+        found = quiet >= 0 && cycle - quiet >= DamageQuiet;
+      end
+    end
+    check(found, $sformatf("%s: %s not seen within %0d cycles, STATUS %h", what,
+                           wanted >= 0 ? damage_name(wanted) : "the end of every build", limit, data));
+  endtask
+
+  // The runs seen since the commit, without those shorter than DamageShortRun, against the
+  // specification: the rebuild that runs at the commit, the committed bank's own rebuild and then
+  // its build, both pending, and the remaining rebuilds of the other banks in bank order.
+  task automatic damage_sequence(input int bank, input int others[$], input string what);
+    int kept[$];
+    int kept_first[$];
+    int expected[$];
+    int running;
+    int length;
+    bit same;
+    for (int index = 0; index < damage_state.size(); index++) begin
+      if (damage_last[index] - damage_first[index] < DamageShortRun && index + 1 < damage_state.size()) begin
+        continue;
+      end
+      if (kept.size() > 0 && kept[$] == damage_state[index]) continue;
+      kept.push_back(damage_state[index]);
+      kept_first.push_back(damage_first[index]);
+    end
+    $display("%s: STATUS showed %s", what, damage_list(kept));
+    running = kept.size() > 0 ? kept[0] : 0;
+    check(running[5:4] == 2'b11 && int'(running[3:0]) != bank && int'(running[3:0]) inside {others},
+          $sformatf("%s: STATUS showed %s after the commit, pending behind a rebuild of bank %p expected",
+                    what, damage_name(running), others));
+    expected.push_back(running);
+    expected.push_back(32'h30 | bank);
+    expected.push_back(32'h20 | bank);
+    foreach (others[index]) begin
+      if (others[index] > int'(running[3:0])) expected.push_back(32'h10 | others[index]);
+    end
+    expected.push_back(0);
+    same = kept.size() == expected.size();
+    foreach (kept[index]) if (same && kept[index] != expected[index]) same = 1'b0;
+    check(same, $sformatf("%s: STATUS showed %s, expected %s", what, damage_list(kept),
+                                      damage_list(expected)));
+    for (int index = 1; index + 1 < kept.size(); index++) begin
+      if (kept[index] == (32'h30 | bank) || kept[index] == (32'h20 | bank)) begin
+        length = kept_first[index+1] - kept_first[index];
+        $display("MEASURE %s: %s shown for %0d cycles", what, damage_name(kept[index]), length);
+        check(length >= CtlBitBuild - CtlBuildSlack && length <= CtlBitBuild + CtlBuildSlack,
+              $sformatf("%s: %s shown for %0d cycles, a build takes %0d", what,
+                        damage_name(kept[index]), length, CtlBitBuild));
+      end
+    end
+    check(damage_invalid_reads == 0, $sformatf(
+          "%s: bank %0d invalid in %0d PERM_VALID reads while its commit waited and built", what,
+          bank, damage_invalid_reads));
+  endtask
+
+  // PERM_COMMIT of the bank of PERM_CTRL, which is valid with its full count and damaged, while a
+  // rebuild of another bank runs
+  task automatic damage_commit(input int bank, input string what);
+    logic [31:0] data;
+    ctl_status(data);
+    check(data[CtlStatusBuild] === 1'b0 && data[CtlStatusRebuild] === 1'b1 &&
+          int'(data[CtlStatusBank+:4]) != bank, $sformatf(
+          "%s: STATUS %h before the commit, a rebuild of another bank than %0d expected", what, data,
+          bank));
+    damage_clear_runs();
+    write_expect(AddrPermCommit, 32'd1, 4'hf, RespOkay);
+    $display("%0d: %s: PERM_COMMIT of bank %0d answered", cycle, what, bank);
+  endtask
+
+  // the record of a job that must match the model; every packet of a job leaves before its
+  // record, so a missing packet is reported rather than waited for
+  task automatic damage_clean_record(input int job);
+    damage_wait_record(job);
+    check(job_packets_got[job] == job_packets_expected[job], $sformatf(
+          "job tag %02x: %0d of %0d packets before its record", job_tag[job], job_packets_got[job],
+          job_packets_expected[job]));
+  endtask
+
+  task automatic damage_wait_record(input int job);
+    int waited = 0;
+    while (records_got <= job && waited < CtlWaitLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(records_got > job, $sformatf("job tag %02x: no record after %0d cycles", job_tag[job],
+                                       waited));
+  endtask
+
+  task automatic ctl_commit_damage_test();
+    int inverse_job = 0;
+    int inverse_first = 1;
+    int inverse_second = 2;
+    int chain_job = 3;
+    int forward_job = 4;
+    int forward_waiting = 5;
+    int side_job = 6;
+    int refused = 7;
+    int last = 8;
+    int first_header;
+    int answer;
+    int waited;
+    logic [31:0] data;
+    logic [31:0] loaded;
+    logic [31:0] cleared;
+    logic [1:0] response;
+    string what;
+    if (job_count != 9) $fatal(1, "the commit damage test needs a case of nine jobs");
+    ctl_expect_invalid(refused);
+    ctl_unprocessed[refused] = 1'b1;
+    ctl_start(7'h20);
+
+    // inverse direction: banks 2, 3 and 9 damaged by one job, bank 9 committed while 2 or 3
+    // rebuilds, a job on bank 9 pushed then and one during its own rebuild
+    what = "commit of a bank with a damaged inverse direction";
+    first_header = ctl_valid_tag.size();
+    ctl_play_job();
+    read_expect(AddrPermValid, 32'h0000_020c, 32'h0000_020c, {what, ": PERM_VALID before the job"});
+    ctl_expect_parity(inverse_job);
+    damage_flip_inverse(2);
+    damage_flip_inverse(3);
+    damage_flip_inverse(DamageInverseBank);
+    ctl_send_blocks(inverse_job, 1'b1, 1'b1);
+    ctl_wait_record(inverse_job);
+    check(ctl_late_packets(inverse_job, first_header, -1) == 0, $sformatf(
+          "PARITY job tag %02x: a packet, each user found its bank damaged", job_tag[inverse_job]));
+    ctl_table_irq(32'h0000_0009, {what, ": after the damaged job"});
+    damage_commit(DamageInverseBank, what);
+    ctl_play_job();
+    ctl_send_blocks(inverse_first, 1'b1, 1'b1);
+    damage_poll(DamageInverseBank, 32'h30 | DamageInverseBank, 3 * CtlBitBuild, what);
+    ctl_play_job();
+    ctl_send_blocks(inverse_second, 1'b1, 1'b1);
+    damage_poll(DamageInverseBank, -1, 4 * CtlBitBuild, what);
+    damage_sequence(DamageInverseBank, '{2, 3}, what);
+    read_expect(AddrPermValid, 32'h0000_020c, 32'h0000_020c, {what, ": PERM_VALID after the build"});
+    damage_clean_record(inverse_first);
+    damage_clean_record(inverse_second);
+    ctl_table_irq(32'h0000_0001, {what, ": after the jobs on the committed bank"});
+
+    // forward direction: lane reads damage banks 4 to 7, then the gather of a user released at its
+    // cap damages T of bank 10, which is committed while the lower banks rebuild. Its other user
+    // goes on with bank 8, so that the job never waits for bank 10. A job on bank 10 is pushed
+    // during the commit's build.
+    what = "commit of a bank with a damaged forward direction";
+    first_header = ctl_valid_tag.size();
+    ctl_play_job();
+    ctl_play_job();
+    read_expect(AddrPermValid, 32'h0000_05f0, 32'h0000_05f0, {what, ": PERM_VALID before the jobs"});
+    ctl_expect_parity(chain_job);
+    ctl_expect_parity(forward_job);
+    for (int bank = 4; bank < 8; bank++) damage_flip_inverse(bank);
+    ctl_rebuild_arm(forward_job, DamageForwardBank, CtlTableWords + 41, 1'b0);
+    ctl_send_ahead(chain_job, forward_job);
+    ctl_wait_record(chain_job);
+    check(ctl_late_packets(chain_job, first_header, -1) == 0, $sformatf(
+          "PARITY job tag %02x: a packet, each user found its bank damaged", job_tag[chain_job]));
+    ctl_wait_record(forward_job);
+    ctl_rebuild_flip_check(forward_job, DamageForwardBank, 1'b0, first_header);
+    ctl_table_irq(32'h0000_0009, {what, ": after the damaged jobs"});
+    damage_commit(DamageForwardBank, what);
+    damage_poll(DamageForwardBank, 32'h20 | DamageForwardBank, 4 * CtlBitBuild, what);
+    ctl_play_job();
+    ctl_send_blocks(forward_waiting, 1'b1, 1'b1);
+    damage_poll(DamageForwardBank, -1, 4 * CtlBitBuild, what);
+    damage_sequence(DamageForwardBank, '{4, 5, 6, 7}, what);
+    read_expect(AddrPermValid, 32'h0000_05f0, 32'h0000_05f0, {what, ": PERM_VALID after the build"});
+    damage_clean_record(forward_waiting);
+    ctl_table_irq(32'h0000_0001, {what, ": after the job on the committed bank"});
+
+    // a PERM_DATA past the full count of bank 11 while bank 12 rebuilds, a push naming bank 11,
+    // and a commit with the wrong count, which fails at once beside the rebuild
+    what = "load past the table length";
+    first_header = ctl_valid_tag.size();
+    ctl_play_job();
+    ctl_expect_parity(side_job);
+    damage_flip_inverse(DamageSideBank);
+    ctl_send_blocks(side_job, 1'b1, 1'b1);
+    ctl_wait_record(side_job);
+    check(ctl_late_packets(side_job, first_header, -1) == 0, $sformatf(
+          "PARITY job tag %02x: a packet, its first user found bank %0d damaged", job_tag[side_job],
+          DamageSideBank));
+    ctl_table_irq(32'h0000_0009, {what, ": after the damaged job"});
+    ctl_build_status(1'b0, 1'b1, DamageSideBank, {what, ": before the extra entry"});
+    axil_read(AddrPermValid, loaded, response);
+    check(loaded[DamageLoadBank] === 1'b1, $sformatf("%s: PERM_VALID %h, bank %0d valid expected",
+                                                     what, loaded, DamageLoadBank));
+    write_expect(AddrPermData, 32'd5, 4'hf, RespOkay);
+    repeat (2) @(negedge clk);
+    axil_read(AddrPermValid, cleared, response);
+    check(cleared[15:0] === (loaded[15:0] & ~(16'd1 << DamageLoadBank)), $sformatf(
+          "%s: PERM_VALID %h after the extra entry, was %h, only bank %0d cleared expected", what,
+          cleared, loaded, DamageLoadBank));
+    ctl_table_irq(32'h0000_0000, {what, ": after the extra entry"});
+    ctl_play_job();
+    waited = 0;
+    while (records_got <= refused && waited < DamageRecordWait) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(records_got > refused, $sformatf(
+          "%s: job tag %02x, pushed on bank %0d after the extra entry, has no record after %0d cycles",
+          what, job_tag[refused], DamageLoadBank, waited));
+
+    // a job that was taken as valid waits for blocks that never come, so it is aborted
+    if (records_got <= refused) write_expect(AddrAbort, 32'(job_tag[refused]), 4'hf, RespOkay);
+    ctl_wait_record(refused);
+    ctl_table_irq(32'h0000_0001, {what, ": after the INVALID job"});
+    ctl_build_status(1'b0, 1'b1, DamageSideBank, {what, ": before the commit"});
+    write_expect(AddrPermCommit, 32'd1, 4'hf, RespOkay);
+    answer = axil_write_answer;
+    ctl_build_status(1'b0, 1'b1, DamageSideBank, {what, ": after the commit"});
+    while (cycle < answer + DamageFailCycles + 1) @(negedge clk);
+    read_expect(AddrIrqStatus, 32'h0000_0020, 32'h0000_002f, $sformatf(
+                "%s: IRQ_STATUS %0d cycles after the commit was answered", what,
+                DamageFailCycles));
+    check(irq === 1'b1, $sformatf("%s: irq low with IRQ_STATUS bit 5 set and enabled", what));
+    ctl_build_status(1'b0, 1'b1, DamageSideBank, {what, ": after the failed commit"});
+    read_expect(AddrPermValid, cleared, 32'h0000_ffff, {what, ": PERM_VALID after the failed commit"});
+    write_expect(AddrIrqStatus, 32'h0000_007f, 4'hf, RespOkay);
+    repeat (2) @(negedge clk);
+    check(irq === 1'b0, $sformatf("%s: irq high after IRQ_STATUS was cleared", what));
+
+    // bank 11 loaded again, and every committed or rebuilt bank in one job
+    ctl_play_job();
+    ctl_send_blocks(last, 1'b1, 1'b1);
+    damage_clean_record(last);
+    ctl_table_irq(32'h0000_0001, "after the last job");
+    fault_end_without_taps();
   endtask
 `endif
