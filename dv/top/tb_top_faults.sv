@@ -762,9 +762,9 @@
                            wanted >= 0 ? damage_name(wanted) : "the end of every build", limit, data));
   endtask
 
-  // The runs seen since the commit, without those shorter than DamageShortRun, against the
-  // specification: the rebuild that runs at the commit, the committed bank's own rebuild and then
-  // its build, both pending, and the remaining rebuilds of the other banks in bank order.
+  // The runs seen since the commit, without those shorter than DamageShortRun, must be the rebuild
+  // that runs at the commit, the committed bank's own rebuild and then its build, both with the
+  // commit pending, and the remaining rebuilds of the other banks in bank order.
   task automatic damage_sequence(input int bank, input int others[$], input string what);
     int kept[$];
     int kept_first[$];
