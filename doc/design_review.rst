@@ -174,8 +174,8 @@ RS-1    high     One run of the layout of pfd_sch misses hold   Each unit regist
 RV-1    low      The microarchitecture said that pfd_top        The text names the reset synchronizer as the  doc only
                  instantiates the units and nothing else, while other instance.
                  the local release relies on its synchronizer.
-RV-2    medium   Banks 2 and 5 are valid. A parity error starts A due rebuild of the committed bank runs      top-perm-commit-damage
-                 bank 2's rebuild, and a gather then damages    before the commit's build, with the commit    (planned), pfd_ilv_banks
+RV-2    medium   Banks 2 and 5 are valid. A parity error starts A due rebuild of the committed bank runs      top-perm-commit-damage-sim,
+                 bank 2's rebuild, and a gather then damages    before the commit's build, with the commit    pfd_ilv_banks
                  the T direction of bank 5. A PERM_COMMIT of    pending and the bank held. The end of a       proof
                  bank 5 goes ahead of bank 5's rebuild, reads   commit's build clears both damage flags of    (commit_start_undamaged)
                  the damaged word, fails and clears the valid   its bank.
@@ -184,8 +184,8 @@ RV-2    medium   Banks 2 and 5 are valid. A parity error starts A due rebuild of
                  damage in the inverse, the commit passes but
                  leaves the damage flag set, and a needless
                  rebuild holds the bank 4,356 cycles more.
-RV-3    low      Bank 5 is valid with its full load. One more   A PERM_DATA past the table length clears the  top-perm-commit-damage
-                 PERM_DATA is dropped and counted, and the      bank's valid flag, so a later push naming the (planned), pfd_ilv_banks
+RV-3    low      Bank 5 is valid with its full load. One more   A PERM_DATA past the table length clears the  top-perm-commit-damage-sim,
+                 PERM_DATA is dropped and counted, and the      bank's valid flag, so a later push naming the pfd_ilv_banks
                  PERM_COMMIT after it waits about 4,350 cycles  bank is INVALID. A commit with the wrong      proof (load_valid_full)
                  behind bank 2's rebuild with bank 5 still      count fails at once, waiting for no rebuild
                  valid and held, then fails. A job pushed on    or build. The documents state both outcomes.
