@@ -2786,6 +2786,11 @@
       "flush-forward", "flush-decoder", "flush-inverse", "flush-gather", "flush-abort",
           "flush-push":
       ctl_flush_test(ctl_test.substr(6, ctl_test.len() - 1));
+`ifdef TB_TOP_NO_TAPS
+      "builder-parity", "abort-rebuild-wait", "flush-parity", "flush-write", "flush-pivots",
+          "chained-rebuilds", "expiry-retire", "perm-commit-damage":
+      $fatal(1, "the fault tests watch and hold nets inside pfd_top, so they need the unit hierarchy");
+`else
       "builder-parity": ctl_builder_parity_test();
       "abort-rebuild-wait": ctl_abort_rebuild_test();
       "flush-parity": ctl_flush_parity_test();
@@ -2793,10 +2798,11 @@
       "flush-pivots": ctl_flush_pivots_test();
       "chained-rebuilds": ctl_chained_rebuilds_test();
       "expiry-retire": ctl_expiry_retire_test();
+      "perm-commit-damage": ctl_commit_damage_test();
+`endif
       "abort-start-beats": ctl_abort_start_test();
       "perm-rebuild-wait": ctl_perm_rebuild_wait_test();
       "perm-commit-interlock": ctl_perm_commit_interlock_test();
-      "perm-commit-damage": ctl_commit_damage_test();
       default: $fatal(1, "no test %s", ctl_test);
     endcase
     check(packet_now.size() == 0, $sformatf("%0d words of an unfinished packet", packet_now.size()));

@@ -1,38 +1,6 @@
   // faults that meet a build, a rebuild wait or a flush, run with +ctl_test=NAME
 
-`ifdef TB_TOP_NO_TAPS
-  task automatic ctl_builder_parity_test();
-    $fatal(1, "the fault tests watch and hold nets inside pfd_top, so they need the unit hierarchy");
-  endtask
-
-  task automatic ctl_abort_rebuild_test();
-    $fatal(1, "the fault tests watch and hold nets inside pfd_top, so they need the unit hierarchy");
-  endtask
-
-  task automatic ctl_flush_parity_test();
-    $fatal(1, "the fault tests watch and hold nets inside pfd_top, so they need the unit hierarchy");
-  endtask
-
-  task automatic ctl_flush_write_test();
-    $fatal(1, "the fault tests watch and hold nets inside pfd_top, so they need the unit hierarchy");
-  endtask
-
-  task automatic ctl_flush_pivots_test();
-    $fatal(1, "the fault tests watch and hold nets inside pfd_top, so they need the unit hierarchy");
-  endtask
-
-  task automatic ctl_chained_rebuilds_test();
-    $fatal(1, "the fault tests watch and hold nets inside pfd_top, so they need the unit hierarchy");
-  endtask
-
-  task automatic ctl_expiry_retire_test();
-    $fatal(1, "the fault tests watch and hold nets inside pfd_top, so they need the unit hierarchy");
-  endtask
-
-  task automatic ctl_commit_damage_test();
-    $fatal(1, "the fault tests watch and hold nets inside pfd_top, so they need the unit hierarchy");
-  endtask
-`else
+`ifndef TB_TOP_NO_TAPS
   localparam int FaultGatherLimit = 64;
   localparam int FaultFlushHold = 2000;
   localparam int FaultFlushPass = 2;
