@@ -2580,6 +2580,9 @@
     ctl_play_job();
     ctl_interlock_valid(32'h0000_00c0, "after the first push");
     ctl_send_blocks(early, 1'b1, 1'b1);
+`ifdef TB_TOP_NO_TAPS
+    $fatal(1, "the commit interlock test watches a decoder lane inside pfd_top");
+`else
     waited = 0;
     while (u_dut.ilv_dec_valid[1] !== 1'b1 && records_got <= early && waited < CtlWaitLimit) begin
       @(negedge clk);
@@ -2587,6 +2590,7 @@
     end
     check(u_dut.ilv_dec_valid[1] === 1'b1, $sformatf(
           "job tag %02x: no decoder step of user 1 seen", job_tag[early]));
+`endif
     write_expect(AddrPermCommit, 32'd1, 4'hf, RespSlvErr);
     ctl_build_status(1'b0, 1'b0, 0, "PERM_COMMIT while a job decodes on the bank");
     ctl_table_irq(32'h0000_0004, "after the refused PERM_COMMIT");
