@@ -821,6 +821,7 @@
       "estimate": return "u_sch.u_estfrm.g_slot[";
       "r": return "u_sch.u_buf.u_spectra.g_stream[0].";
       "vbar": return "u_sch.u_buf.u_spectra.g_stream[4].";
+      "residual": return "u_ic.u_delay.";
       "y": return "u_sch.u_buf.u_ybuf.u_y_ram.";
       "soft": return "u_sch.u_buf.u_soft.g_soft[";
       "metric": return "u_ilv.g_lane[0].u_lane.g_buf[";
@@ -870,7 +871,9 @@
 
   // a parity error in every kind of buffer, each job followed by a clean one
   task automatic ctl_parity_test();
-    string kinds[$] = '{"sample", "estimate", "r", "vbar", "y", "soft", "metric", "softvalue", "hard"};
+    string kinds[$] = '{
+        "sample", "estimate", "r", "vbar", "y", "soft", "metric", "softvalue", "hard", "residual"
+    };
     string chosen;
     string kind;
     int index;
@@ -2784,7 +2787,7 @@
       "abort": ctl_abort_test();
       "watchdog": ctl_watchdog_test();
       "flush-forward", "flush-decoder", "flush-inverse", "flush-gather", "flush-abort",
-          "flush-push":
+          "flush-push", "flush-stuck-abort":
       ctl_flush_test(ctl_test.substr(6, ctl_test.len() - 1));
       "builder-parity": ctl_builder_parity_test();
       "abort-rebuild-wait": ctl_abort_rebuild_test();
