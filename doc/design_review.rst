@@ -142,8 +142,8 @@ FL-5    medium   An expiry in the middle of a pass leaves a     The specificatio
 FL-6    medium   A parity error in a bank read during a flush   The specification states that parity errors   top-flush-parity-sim
                  is masked from IRQ_STATUS bit 3.               during a flush are not reported, while a
                                                                 damaged bank direction is still rebuilt.
-FL-7    medium   An aborted job that is stuck never meets the   The abort bound adds the watchdog's recovery, top-flush-abort-sim
-                 12,000-cycle abort bound, and with WATCHDOG at WATCHDOG plus 16 cycles after the last
+FL-7    medium   An aborted job that is stuck never meets the   The abort bound adds the watchdog's recovery, top-flush-abort-sim,
+                 12,000-cycle abort bound, and with WATCHDOG at WATCHDOG plus 16 cycles after the last  top-flush-stuck-abort-sim
                  zero never retires.                            progress, and states that a zero WATCHDOG
                                                                 recovers nothing.
 FL-8    low      Several registered copies of sch_flush per     The rule allows replicated copies and queues  fft-sim, slv-sim,

@@ -2792,6 +2792,7 @@
       "builder-parity": ctl_builder_parity_test();
       "abort-rebuild-wait": ctl_abort_rebuild_test();
       "flush-parity": ctl_flush_parity_test();
+      "gather-abort": ctl_gather_abort_test();
       "flush-write": ctl_flush_write_test();
       "flush-pivots": ctl_flush_pivots_test();
       "chained-rebuilds": ctl_chained_rebuilds_test();

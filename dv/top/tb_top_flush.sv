@@ -108,6 +108,19 @@
   int flush_point_last = -1;
   int flush_start_offered[Ports];
 
+  // first gather start and last gather end of the processed jobs
+  int flush_gather_start = -1;
+  int flush_gather_end = -1;
+
+`ifndef TB_TOP_NO_TAPS
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.sch_gather_start === 1'b1 && flush_gather_start < 0) flush_gather_start = cycle;
+      if (u_dut.ilv_gather_valid === 1'b1 && u_dut.ilv_gather_last === 1'b1) flush_gather_end = cycle;
+    end
+  end
+`endif
+
 `ifndef TB_TOP_NO_TAPS
   always @(posedge clk) begin
     if (rst_n && !flush_forced) begin
@@ -299,13 +312,17 @@
 
   // A job stuck at one point of its processing, flushed on the expiry of the processing watchdog,
   // and an 8-user job with caps of 8 received into the other slot meanwhile. With "abort", two
-  // ABORT writes during the flush, and with "push", a push, reads and start beats during it.
+  // ABORT writes during the flush, and with "push", a push, reads and start beats during it. With
+  // "stuck-abort", the job held at decoder lane 0 is aborted before the expiry. It cannot reach
+  // the end of its iteration, so it is flushed and retires ABORTED.
   task automatic ctl_flush_test(input string point);
     int stuck = 0;
     int eight = 1;
     int short_job = 2;
     bit aborting = point == "abort";
     bit pushing = point == "push";
+    bit stuck_abort = point == "stuck-abort";
+    int failure;
     int expiry;
     int retire;
     int flight_end;
@@ -322,12 +339,12 @@
       short_job = 1;
     end
     if (job_users[eight] != 8'hff) $fatal(1, "job %0d of the flush case must have 8 users", eight);
-    flush_point = aborting ? "gather" : pushing ? "forward" : point;
+    flush_point = aborting ? "gather" : pushing ? "forward" : stuck_abort ? "decoder" : point;
     for (int port = 0; port < Ports; port++) flush_start_offered[port] = -1;
     $display("flush test %s: job tag %02x stuck at the %s point, WATCHDOG %0d, bound %0d cycles",
              point, job_tag[stuck], flush_point, FlushWatchdogLimit, FlushBoundCycles);
 
-    ctl_expect_processed_failure(stuck, PFD_ST_WATCHDOG, 1'b0);
+    ctl_expect_processed_failure(stuck, stuck_abort ? PFD_ST_ABORTED : PFD_ST_WATCHDOG, 1'b0);
     if (aborting) ctl_expect_unprocessed(short_job, PFD_ST_ABORTED, 1'b0);
 
     ctl_start(CtlRecordIrqs);
@@ -356,6 +373,17 @@
     if (!aborting && !pushing) ctl_send_blocks(short_job, 1'b1, 1'b0);
     flush_stick();
     watch_start(FlushWatchdogLimit);
+
+    // abort while the decoder is held
+    failure = -1;
+    if (stuck_abort) begin
+      repeat (FlushStartDelay) @(negedge clk);
+      ctl_abort(9'(job_tag[stuck]));
+      failure = ctl_abort_cycle;
+      check(watch_expiry < 0, $sformatf(
+            "job tag %02x: ABORT answered at cycle %0d, after the expiry at cycle %0d",
+            job_tag[stuck], failure, watch_expiry));
+    end
 
     // the rest of the estimates, to end shortly before the expiry
     if (!aborting) begin
@@ -440,7 +468,8 @@
                ctl_test, case_name, errors, checks);
       $fatal(1, "tb_top %s failed", ctl_test);
     end
-    ctl_check_stopped(stuck, expiry, 1'b0, -1, "flushed");
+    ctl_check_stopped(stuck, stuck_abort ? failure : expiry, 1'b0, -1,
+                      stuck_abort ? "aborted while stuck, then flushed" : "flushed");
 `ifndef TB_TOP_NO_TAPS
     retire = job_retire_cycle[stuck];
 `else
@@ -477,6 +506,41 @@
           job_tag[eight], status_first_valid[eight] - job_last_beat[eight], CtlEightIterations));
     if (!aborting) ctl_clean_record(short_job);
     check(flush_rises == 1, $sformatf("%0d runs of sch_flush, one expected", flush_rises));
+
+    ctl_records_end();
+  endtask
+
+  // An ABORT of the first job answered during its first soft-symbol gather, then two clean jobs.
+  // The job stops at the end of its iteration and retires ABORTED within the abort bound.
+  task automatic ctl_gather_abort_test();
+    int aborted = 0;
+    int waited = 0;
+    if (job_count != 3) $fatal(1, "the gather abort test needs a case of three jobs");
+    ctl_expect_processed_failure(aborted, PFD_ST_ABORTED, 1'b0);
+    ctl_start(CtlRecordIrqs);
+
+    ctl_play_job();
+    ctl_play_job();
+    ctl_play_job();
+    for (int job = 0; job < job_count; job++) ctl_send_blocks(job, 1'b1, 1'b1);
+
+    while (flush_gather_start < 0 && waited < CtlWaitLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(flush_gather_start >= 0, $sformatf("job tag %02x: no gather started", job_tag[aborted]));
+    repeat (FlushStartDelay) @(negedge clk);
+    ctl_abort(9'(job_tag[aborted]));
+    check(flush_gather_end < flush_gather_start, $sformatf(
+          "job tag %02x: the gather from cycle %0d ended at cycle %0d, before the ABORT was answered at cycle %0d",
+          job_tag[aborted], flush_gather_start, flush_gather_end, ctl_abort_cycle));
+
+    ctl_wait_record(aborted);
+    ctl_check_stopped(aborted, ctl_abort_cycle, 1'b1, -1, "aborted in a gather");
+    ctl_record_irq(1'b1, "after the record of the job aborted in a gather");
+    ctl_clean_record(1);
+    ctl_clean_record(2);
+    check(flush_rises == 0, $sformatf("%0d runs of sch_flush, none expected", flush_rises));
 
     ctl_records_end();
   endtask

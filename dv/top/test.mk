@@ -53,6 +53,8 @@ TOP_TESTS := eight-users:top_eight_users_cap1 \
 	flush-gather:top_flush \
 	flush-abort:top_flush_abort \
 	flush-push:top_flush \
+	flush-stuck-abort:top_flush \
+	gather-abort:top_flush \
 	builder-parity:top_builder_parity \
 	abort-rebuild-wait:top_abort_rebuild_wait \
 	flush-parity:top_flush_parity \
@@ -100,6 +102,8 @@ TOP_ARGS_flush-inverse := +ctl_test=flush-inverse +max_cycles=600000
 TOP_ARGS_flush-gather := +ctl_test=flush-gather +max_cycles=600000
 TOP_ARGS_flush-abort := +ctl_test=flush-abort +max_cycles=600000
 TOP_ARGS_flush-push := +ctl_test=flush-push +max_cycles=600000
+TOP_ARGS_flush-stuck-abort := +ctl_test=flush-stuck-abort +max_cycles=600000
+TOP_ARGS_gather-abort := +ctl_test=gather-abort +max_cycles=600000
 TOP_ARGS_builder-parity := +ctl_test=builder-parity +max_cycles=2000000
 TOP_ARGS_abort-rebuild-wait := +ctl_test=abort-rebuild-wait +max_cycles=2000000
 TOP_ARGS_flush-parity := +ctl_test=flush-parity +max_cycles=600000
