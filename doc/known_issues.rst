@@ -54,9 +54,9 @@ Missed targets
   (``tools/README.rst``).
 - Cover points. After every Verilator test of CI had run with coverage (``make coverage``),
   ``make coverage-report`` found 3 of the 101 cover points of ``dv/test_plan.rst`` never hit.
-  ``top-gather-abort`` now hits ``cover_abort_gather`` and ``top-flush-stuck-abort`` hits
-  ``cover_flush_retire_aborted`` (one hit each in their coverage files), and ``top-parity`` flips a
-  bit in the residual delay of ``pfd_ic`` for ``cover_parity_ic``. These counts come from the
+  ``top-gather-abort`` now hits ``cover_abort_gather``, ``top-flush-stuck-abort`` hits
+  ``cover_flush_retire_aborted``, and ``top-parity``, which now also flips a bit in the residual
+  delay of ``pfd_ic``, hits ``cover_parity_ic``, once each in their coverage files. These counts come from the
   coverage model run with a zero initial state, because of the start-up failure below, and
   ``make coverage-report`` has not been run again since the tests were added.
 
@@ -68,8 +68,8 @@ Missed targets
   an assertion when run as CI runs them, with a random initial state
   (``+verilator+rand+reset+2``). With seed 1 it is ``release_after_two_edges`` of ``pfd_rst_local_checker``, with seed 2
   ``error_only_on_read`` of ``pfd_ram_tp_checker`` (``make test-top-flush-gather-verilator
-  COVERAGE=1``). From a zero initial state the same model runs ``top-gather-abort`` and
-  ``top-flush-stuck-abort`` to the end.
+  COVERAGE=1``). From a zero initial state the same model runs ``top-gather-abort``,
+  ``top-flush-stuck-abort`` and ``top-parity`` to the end, and they pass.
 
 - CI time. A run of ``.ci/run`` on a clean clone took about 68 minutes on the 8-core development
   machine, against an aim of 60, before the Verilator tests were built with coverage. Its test lane
