@@ -45,7 +45,7 @@ verilator_run = set -o pipefail; mkdir -p $(1) $(if $(COVERAGE),$(COVERAGE_DIR))
 		-Mdir $(1)/obj$(if $(COVERAGE),_cov) -f $(2) $(5) > $(1)/build.log 2>&1 || \
 		{ cat $(1)/build.log; exit 1; }; } && \
 	{ grep '^%Warning' $(1)/build.log || true; } && \
-	$(1)/obj$(if $(COVERAGE),_cov)/V$(3) +verilator+rand+reset+2 +verilator+seed+$(4) +seed=$(4) \
+	$(1)/obj$(if $(COVERAGE),_cov)/V$(3) +verilator+rand+reset+0 +verilator+seed+$(4) +seed=$(4) \
 		$(call VERILATOR_COVERAGE_RUN,$(1)) $(6) 2>&1 | tee $(1)/sim.log && \
 	$(call sim_check,$(1))
 
