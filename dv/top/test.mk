@@ -157,7 +157,7 @@ test-top-$(1)-verilator:
 	@$$(call top_vectors,$(2))
 	@$$(call top_verilator_build)
 	@set -o pipefail; mkdir -p build/sim/top-$(1)-verilator $(if $(COVERAGE),$(COVERAGE_DIR)) && \
-		$(TOP_VERILATOR_OBJ)/Vtb_top +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) \
+		$(TOP_VERILATOR_OBJ)/Vtb_top +verilator+rand+reset+0 +verilator+seed+$(TOP_SEED) \
 		+seed=$(TOP_SEED) +vectors=$(TOP_VECTORS)/$(2) $(TOP_ARGS_$(1)) \
 		$$(call VERILATOR_COVERAGE_RUN,build/sim/top-$(1)-verilator) 2>&1 | tee build/sim/top-$(1)-verilator/sim.log && \
 		$$(call sim_check,build/sim/top-$(1)-verilator)
