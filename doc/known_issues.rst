@@ -52,24 +52,14 @@ Missed targets
   netlists are not checked. The rule refuses the stage-2 flops of ``pfd_rst_local``, which are
   alike by design, because the checker pairs them all with one register of the reference
   (``tools/README.rst``).
-- Cover points. After every Verilator test of CI had run with coverage (``make coverage``),
-  ``make coverage-report`` found 3 of the 101 cover points of ``dv/test_plan.rst`` never hit.
-  ``top-gather-abort`` now hits ``cover_abort_gather``, ``top-flush-stuck-abort`` hits
-  ``cover_flush_retire_aborted``, and ``top-parity``, which now also flips a bit in the residual
-  delay of ``pfd_ic``, hits ``cover_parity_ic``, once each in their coverage files. These counts come from the
-  coverage model run with a zero initial state, because of the start-up failure below, and
-  ``make coverage-report`` has not been run again since the tests were added.
-
-  Every unit is above 90% of its lines and branches (README). Of what is missed, the 32-bit age
-  counters of ``pfd_fft_framer`` and ``pfd_sch_estfrm`` saturate only after 2^32 cycles.
-
-- Verilator start-up. The top-level tests tried in the second simulator (``top-flush-gather``,
-  ``top-parity``, ``top-gather-abort`` and ``top-flush-stuck-abort``) stop in their first cycles on
-  an assertion when run as CI runs them, with a random initial state
-  (``+verilator+rand+reset+2``). With seed 1 it is ``release_after_two_edges`` of ``pfd_rst_local_checker``, with seed 2
-  ``error_only_on_read`` of ``pfd_ram_tp_checker`` (``make test-top-flush-gather-verilator
-  COVERAGE=1``). From a zero initial state the same model runs ``top-gather-abort``,
-  ``top-flush-stuck-abort`` and ``top-parity`` to the end, and they pass.
+- Verilator tests start from zeros. With random initial values (``+verilator+rand+reset+2``),
+  65 of the top-level tests and the unit tests of ``pfd_fft``, ``pfd_map`` and ``pfd_dec`` stopped
+  at their first clock edge in a run of ``.ci/run``, on ``release_after_two_edges`` of
+  ``pfd_rst_local_checker`` or a testbench's check of the outputs in reset. A copy of a unit's local
+  reset that starts low sees no falling edge in a two-state simulation, so the flops behind it keep
+  their random values until that edge. The Verilator runs now start from zeros, and the check of
+  the start from unknown values rests on the four-state simulator, which runs every test, and on
+  ``make gate-xstart``.
 
 - CI time. A run of ``.ci/run`` on a clean clone took about 68 minutes on the 8-core development
   machine, against an aim of 60, before the Verilator tests were built with coverage. Its test lane
