@@ -130,11 +130,11 @@ with numpy and scipy.
 | last input beat to status record of an 8-user, 8-iteration job after an abort of every job | 70,000 cycles | 66,336 cycles | `make test-top-abort-sim` |
 | stuck job (a handshake held by the testbench at the forward transform, a decoder lane, the inverse transform or the gather): processing watchdog expiry to retirement, no packet in flight | 16 cycles (the specification's bound) | 15 cycles | `make test-top-flush-forward-sim` (and `-decoder`, `-inverse`, `-gather`, `-abort`, `-push`) |
 | last input beat to status record of the 8-user, 8-iteration job received while a stuck job is flushed | 70,000 cycles | 66,334 to 66,474 cycles | `make test-top-flush-forward-sim` (and the other five flush tests) |
-| proofs of `formal/README.rst`: buffer ownership, no job lost or duplicated through an abort or a failure while processed, one status per job, stream resynchronization | every task passes | 18 of 18 tasks pass (9 proofs), in the last full run before the completion bound proof was added | `make formal` |
+| proofs of `formal/README.rst`: buffer ownership (slots, `R`, `Vbar`, `Y`, soft symbols, permutation banks), no job lost or duplicated through an abort or a failure while processed, one status per job, stream resynchronization, the completion bound | every task passes | 20 of 20 tasks pass (10 proofs) in 732 s, in the formal lane of a `.ci/run` beside the other lanes | `make formal` |
 | proof of the completion bound at reduced sizes (2 users, caps of 2), each step of a job within its bound when every engine meets its latency bound | the task passes | passes, unbounded (property-directed reachability), 242 s in `make formal-pfd_sch_bound-prove` beside one top-level test (91 to 323 s over three runs) | `make formal-pfd_sch_bound-prove` |
-| processing time of every job, begin to retirement without stalls of `m_axis_bits`, against the completion bound `T` of `doc/microarchitecture.rst` | within `T` (228,793 cycles for 4 antennas, 8 users, cap 8) | 66,274 cycles, the longest | `make test-top-target-eight-iterations-sim` |
+| processing time of every job, begin to retirement without stall cycles (`m_axis_bits` held, or a permutation bank held), against the completion bound `T` of `doc/microarchitecture.rst` | within `T` (228,793 cycles for 4 antennas, 8 users, cap 8) | 66,274 cycles, the longest | `make test-top-target-eight-iterations-sim` |
 | one-line faults of `dv/mutants/mutants.tsv`, 30 rows in all units | each killed by its test or proved equal, at most 2 waived | 28 killed or proved, 2 waived | `make mutants` |
-| synthesis at 3.0 ns, slow corner, with the fakeram macros | no negative slack | met by the layout estimate with 22 ps to spare (-410 ps before repair), 1,727,980 cells, 208,423 registers, 545,267 um2, 155 macros | `make synth` |
+| synthesis at 3.0 ns, slow corner, with the fakeram macros | no negative slack | met by the layout estimate with 95 ps to spare (-367 ps before repair), 1,738,319 cells, 208,438 registers, 546,510 um2, 155 macros | `make synth` (run by `make gate-sim`) |
 | synthesized netlist in the simulator, one QPSK user on four antennas at iteration cap 1, compared bit for bit with the model | passes | passes, 53,237 cycles in 3.6 minutes on two threads, 3.8 GB | `make gate-sim` |
 | synthesized netlist started from unknown values: control outputs known from the first rising edge in reset, ready outputs high after the fifth rising edge after the release | as specified | every control output known in every cycle, ready outputs high after the fifth edge, 12 seconds, 2.4 GB | `make gate-xstart` |
 | layout of `pfd_ctl`: worst setup slack WC / BC, worst hold slack WC / BC | no negative slack, every net routed, no DRC | 875 / 1,543 ps, 62.6 / 20.0 ps, 22,364 cells, 3,060 um2, 0 unrouted, 0 DRC | `make pnr-ctl` |
@@ -148,14 +148,13 @@ with numpy and scipy.
 
 The QPSK BER figures count Eb per payload bit and receive antenna over 200 to 400 blocks per point
 (`dv/ber/README.rst`). The block is far past the size of one layout run, so `make pnr` lays it out
-unit by unit from one configuration and one set of constraints (`syn/README.rst`). Synthesis and
-the two gate-level tests were measured on the design with the local reset release, before the last
-changes to the permutation builder, and the gate-level tests run again in every CI run. The five
-units in the table were laid out whole on the design with the local reset release, `pfd_ilv` again
-after the last changes to its permutation builder, and `pfd_sch` misses setup and hold on paths from its input ports (`doc/known_issues.rst`).
+unit by unit from one configuration and one set of constraints (`syn/README.rst`). The synthesis
+figures come from the gate-level lane of a `.ci/run` on the RTL as committed here, and the
+gate-level tests run in every CI run. The five units in the table were laid out whole on the design
+with the local reset release, `pfd_ilv` again after the last changes to its permutation builder,
+and `pfd_sch` misses setup and hold on paths from its input ports (`doc/known_issues.rst`).
 `pfd_fft` was placed whole twice but does not route, and `pfd_slv` and `pfd_dec` have not been
-laid out. The
-synthesis, layout and simulation tools are described in `tools/README.rst`.
+laid out. The synthesis, layout and simulation tools are described in `tools/README.rst`.
 
 Line and branch coverage over the Verilator runs of every unit and top-level test, with the
 generated constant tables excluded (`dv/coverage_waivers.txt`), target 90% of each in every unit,
