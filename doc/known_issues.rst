@@ -62,14 +62,16 @@ Missed targets
   ``make gate-xstart``.
 
 - CI time. A run of ``.ci/run`` on a clean clone took about 68 minutes on the 8-core development
-  machine, against an aim of 60, before the Verilator tests were built with coverage. Its test lane
-  took 3,830 s, and its slots waited about 28 minutes of that for the single Verilator build of
-  ``tb_top``. With the testbench's main thread compiled at ``-O0``, that build took 150 s against
-  553 s for the old one, both on the otherwise idle machine (``make top-verilator-build``). The
-  coverage build, which CI now uses in its place, took 291 s while the load average fell from 8
-  to 2 (``make top-verilator-build COVERAGE=1``). The 53 top-level tests before the last three were added ran with coverage in
-  2,396 s on four slots beside other work at a load average of about 25. ``.ci/run`` has not been
-  run whole since, so the time of a run is not known.
+  machine, against an aim of 60, before the Verilator tests were built with coverage, its test lane
+  waiting about 28 minutes for the single Verilator build of ``tb_top``. With the testbench's main
+  thread compiled at ``-O0``, that build took 150 s against 553 s for the old one, both on the
+  otherwise idle machine (``make top-verilator-build``), and the coverage build that CI now uses
+  took 291 s (``make top-verilator-build COVERAGE=1``). The last run of ``.ci/run`` on a clean clone
+  took 26 minutes, but its Verilator tests stopped at their first clock edge (the start from random
+  values above), so it does not give the time of a full run. Its lint, elaboration, gate-level,
+  mutant and proof lanes took 305, 4, 531, 480 and 732 s. After the change to a start from zeros,
+  ``make coverage`` ran the 73 Verilator tests with coverage and the report in 1,236 s on six slots,
+  and all passed. The time of a whole run that passes has not been measured.
 
 Features not yet built
 ----------------------

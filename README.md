@@ -143,7 +143,7 @@ with numpy and scipy.
 | layout of `pfd_ic` | same | 157 / 1,506 ps, 64.3 / 16.6 ps, 197,464 cells, 3 macros, 24,501 um2, 0 unrouted, 0 DRC | `make pnr-ic` |
 | layout of `pfd_sch` | same | missed: -80.7 / 1,125 ps (WC total -523 ps), -422.7 / -258.0 ps on paths from input ports, 136,583 cells, 60 macros, 178,985 um2, 0 unrouted, 0 DRC | `make pnr-sch` |
 | routed netlist of each unit above against its RTL | proved | proved without the control rule (`tools/README.rst`): `pfd_ctl` in 14 s, `pfd_map` 281 s, `pfd_ilv` 16 s, `pfd_sch` 44 s, `pfd_ic` 320 s | `make pnr-equiv-<unit>` |
-| cover points of `dv/test_plan.rst` | every point hit | 98 of 101 hit (`doc/known_issues.rst`) | `make coverage` |
+| cover points of `dv/test_plan.rst` | every point hit | 101 of 101 hit | `make coverage` |
 | Verilator build of `tb_top` with 4 jobs, without / with coverage | none set | 150 s / 291 s at a load average of 1 to 2 / 8 to 2 (553 s without coverage at 2 to 1 before the main thread was compiled at `-O0`) | `make top-verilator-build` (`COVERAGE=1`) |
 
 The QPSK BER figures count Eb per payload bit and receive antenna over 200 to 400 blocks per point
@@ -162,15 +162,15 @@ measured by `make coverage`, which runs the same Verilator tests as CI:
 
 | unit | lines | branches |
 |---|---|---|
-| `pfd_fft` | 99.4% (536 of 539) | 97.4% (185 of 190) |
-| `pfd_slv` | 100.0% (394 of 394) | 100.0% (168 of 168) |
-| `pfd_ic` | 100.0% (327 of 327) | 100.0% (142 of 142) |
+| `pfd_fft` | 98.9% (533 of 539) | 96.8% (184 of 190) |
+| `pfd_slv` | 100.0% (394 of 394) | 98.8% (166 of 168) |
+| `pfd_ic` | 99.4% (325 of 327) | 93.0% (132 of 142) |
 | `pfd_map` | 100.0% (286 of 286) | 99.2% (121 of 122) |
-| `pfd_ilv` | 100.0% (618 of 618) | 99.4% (157 of 158) |
+| `pfd_ilv` | 100.0% (623 of 623) | 99.4% (165 of 166) |
 | `pfd_dec` | 99.6% (546 of 548) | 100.0% (177 of 177) |
 | `pfd_ctl` | 100.0% (382 of 382) | 99.4% (169 of 170) |
 | `pfd_sch` | 99.0% (819 of 827) | 97.5% (311 of 319) |
-| common modules | 100.0% (122 of 122) | 94.6% (53 of 56) |
+| common modules | 100.0% (129 of 129) | 94.8% (55 of 58) |
 
 ## Known issues
 
