@@ -81,6 +81,7 @@ module pfd_ctl_events (
   output wire irq;
 
   reg [IRQ_W-1:0] irq_status_q;
+  reg irq_q;
   reg [IRQ_W-1:0] irq_enable_q;
   reg [DATA_W-1:0] push_count_q;
   reg [DATA_W-1:0] cnt_jobs_q;
@@ -119,7 +120,16 @@ module pfd_ctl_events (
     end
   end
 
-  assign irq = |(irq_status_q & irq_enable_q);
+  // a flop drives the port, so that an event and an enable change on one edge make no runt pulse
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= |(irq_status_q & irq_enable_q);
+    end
+  end
+
+  assign irq = irq_q;
 
   // counters, modulo 2^32
   always @(posedge clk or negedge rst_n) begin
