@@ -188,7 +188,9 @@ code   name      meaning
 Registers
 ---------
 
-All registers are 32 bits wide at word-aligned byte addresses. Partial writes (``wstrb`` other
+All registers are 32 bits wide at word-aligned byte addresses. A write takes effect at the rising
+edge after the one at which both its address and its data have been accepted, the edge at which
+``s_axi_bvalid`` rises. Partial writes (``wstrb`` other
 than ``4'hf``) and accesses to unmapped addresses complete with SLVERR and change nothing. Writes
 to read-only registers are ignored with OKAY. Reads of write-only registers return zero with
 OKAY. Reserved bits read as zero.
@@ -410,9 +412,14 @@ CYCLES_MAX are zero after reset.
 Interrupt
 ---------
 
-``irq`` is high while any bit of ``IRQ_STATUS AND IRQ_ENABLE`` is set. Bit 0 is set when a
-status record leaves the block, and bit 6 as well when that record's status is neither OK nor
-CRC. A bit stays set until software writes 1 to it.
+``irq`` comes from a flop and follows ``IRQ_STATUS AND IRQ_ENABLE`` one cycle late: it is high
+from the rising edge after the one at which a bit of that term is set, and low from the rising edge
+after the one at which the term becomes zero. An event and an enable change at the same edge
+therefore leave no pulse on ``irq``.
+
+Bit 0 is set when the last word of a status record is taken, and bit 6 as well when that record's
+status is neither OK nor CRC. Bit 4 is set when a job retires from processing with a non-zero pivot
+field, a few cycles before its record leaves. A bit stays set until software writes 1 to it.
 
 Reset
 -----
