@@ -718,7 +718,7 @@ def random_error_jobs(spec, defaults, first_tag, first_block):
             kind = "none"
         else:
             kind = names[int(rng.choice(len(names), p=weights / weights.sum()))]
-            if kind == "abort_queued" and bound_before < 2 or kind == "invalid" and previous == "invalid":
+            if kind == "abort_queued" and bound_before < 2:
                 kind = "none"
         port = int(rng.choice(used))
         if kind == "invalid":

@@ -45,6 +45,7 @@ TOP_TESTS := eight-users:top_eight_users_cap1 \
 	errors-on-time:top_errors_on_time \
 	random-errors-1:top_random_errors_1 \
 	random-errors-2:top_random_errors_2 \
+	random-errors-3:top_random_errors_3 \
 	random-errors-43:top_random_errors_43 \
 	random-errors-59:top_random_errors_59 \
 	flush-forward:top_flush \
@@ -95,6 +96,7 @@ TOP_ARGS_timeout-quiet := +aligned_blocks +max_cycles=1500000
 TOP_ARGS_errors-on-time := +block_period=72500 +status_target=70000 +max_cycles=1500000
 TOP_ARGS_random-errors-1 := +aligned_blocks +idle_limit=300000 +max_cycles=2500000
 TOP_ARGS_random-errors-2 := +aligned_blocks +idle_limit=300000 +max_cycles=2500000
+TOP_ARGS_random-errors-3 := +aligned_blocks +idle_limit=300000 +max_cycles=2500000
 TOP_ARGS_random-errors-43 := +aligned_blocks +idle_limit=300000 +max_cycles=2500000
 TOP_ARGS_random-errors-59 := +aligned_blocks +idle_limit=300000 +max_cycles=2500000
 TOP_ARGS_flush-forward := +ctl_test=flush-forward +max_cycles=600000
