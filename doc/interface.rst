@@ -85,16 +85,18 @@ Binding
 ~~~~~~~
 
 Jobs bind blocks in push order. Each input port serves the oldest job that has not yet finished
-with that port. For that job, a framer
+with that port. A port has finished with a job that does not use it once the job is bound. For a
+job that uses the port, a framer
 
-* captures a block whose number equals the job's if the job uses the port,
-* discards a block that is older than the job's number, and a block that the job does not use,
+* captures a block whose number equals the job's,
+* discards a block that is older than the job's number,
 * ends the job's use of the port with MISSING when it sees a newer number, and keeps that start
   beat for the next job.
 
 A port can run ahead of binding. When a port has finished with every bound job and a valid start
-beat arrives while a pushed job has not yet been taken for binding, the port holds the beat with
-``tready`` low. Once the job is bound, the beat is looked at against it as above, so the job
+beat arrives while a pushed job has not yet been taken for binding, the port holds the beat. Each
+port has a two-beat input register, so a held start beat lowers ``tready`` after the port has taken
+that beat and at most one more. Once the job is bound, the beat is looked at against it as above, so the job
 captures the block, or ends as MISSING if the block is newer. A job is taken for binding once fewer
 than two bound jobs wait for antenna blocks and fewer than four bound jobs have not retired.
 Neither condition depends on a port that holds a start beat in this way, because every bound job
@@ -105,8 +107,9 @@ lasts one cycle.
 A port with no job to serve and no pushed job waiting discards whole blocks without backpressure,
 so a job must be pushed before the first start beat of its block. While CTRL.enable is clear, every
 port discards whole blocks in the same way and binds none. A framer applies backpressure only while
-it has a block to capture and no free sample slot (estimate slot for the estimates port), or while
-it holds a start beat for a job that waits to be taken. Two sample slots and two estimate slots
+it has a block to capture and no free sample slot (estimate slot for the estimates port), while it
+holds a start beat for a job that waits to be taken, and for one cycle for each job whose reception
+an abort or the input watchdog stops on the port. Two sample slots and two estimate slots
 exist, so one block can be received while the previous block is processed.
 
 A block that ends before ``prefix + 1024`` beats (by ``tlast`` or by a new start beat) or runs
@@ -221,7 +224,10 @@ address name          type contents
                            7:4 permutation bank, 8 mode (0 QPSK, 1 16-QAM)
 0x038   PUSH          WO   any write pushes DESC0 to DESC5 as one job
 0x03c   PUSH_COUNT    RO   jobs pushed since reset, modulo 2^32
-0x040   PIVOT_FLOOR   RW   16:0 pivot floor, values below 16 act as 16; reset 64
+0x040   PIVOT_FLOOR   RW   16:0 pivot floor, values below 16 act as 16; reset 64.
+                           A write while a job is processed may apply from any
+                           pivot of the pass in progress, so the floor is written
+                           while no job is processed
 0x050   PERM_CTRL     RW   3:0 bank, 4 kind (0 bit table of 2,048 entries, 1 symbol
                            table of 1,024 entries); writing sets the load address to
                            0 and clears the bank's valid flag
@@ -234,7 +240,8 @@ address name          type contents
 0x070   CNT_JOBS      RO   status records sent
 0x074   CNT_CRC_FAIL  RO   users whose CRC failed
 0x078   CNT_PIVOT     RO   sum of the pivot fields of the status records sent
-0x07c   CNT_SAT       RO   saturated inverse transform outputs
+0x07c   CNT_SAT       RO   inverse transform output samples with either part
+                           saturated
 0x080   CNT_REFUSED   RO   pushes refused
 0x084   CNT_FAILED    RO   status records sent with a status other than OK or CRC
 0x088   CYCLES_LAST   RO   word 3 of the last status record sent
@@ -349,7 +356,7 @@ cycles after its last progress. With WATCHDOG at zero such a job is not recovere
 The input watchdog runs while TIMEOUT is not zero. Its counter serves the oldest bound job whose
 reception has not ended. It restarts when a job becomes that job, in every cycle in which a port
 takes a beat of a block that it captures for the job, and in every cycle in which a port holds the
-valid start beat of the job's block while it waits for a free slot. The counter may see a beat up
+valid start beat of the job's block in its input register while it waits for a free slot. The counter may see a beat up
 to 4 cycles after the port takes it. When the counter reaches TIMEOUT, the job's reception stops
 as for an abort and the job retires TIMEOUT. A job may become the oldest right after the blocks of
 the job ahead of it have ended, so TIMEOUT must exceed the block period.
@@ -367,8 +374,8 @@ cycles each), so WATCHDOG must exceed 1,200 cycles plus 4,356 for each such buil
 stall that the receiver of ``m_axis_bits`` may apply. WATCHDOG should not be set below 8,192.
 
 Each watchdog expires in the cycle in which its counter, counting from zero at its restart, equals
-its limit. A change of TIMEOUT or WATCHDOG restarts that counter, and while a limit is zero its
-counter stays at zero. The processing watchdog does not expire again for a job that is being
+its limit. A write that changes TIMEOUT or WATCHDOG restarts that counter, and a write of the same
+value does not. While a limit is zero its counter stays at zero. The processing watchdog does not expire again for a job that is being
 flushed, and a write of WATCHDOG during the flush, zero included, does not stop it.
 
 A flush ends the job wherever its pipeline stands, so a job that is stuck (for example behind a
@@ -435,6 +442,10 @@ Reset clears the job queue, every buffer's ownership, the framers (which then di
 next valid start beat), the counters and the registers, which take their reset values: CTRL 0,
 IRQ_ENABLE 0, PIVOT_FLOOR 64, every permutation bank invalid, and the trellis tables set to the
 (5,7) code for QPSK and the four-state 16-QAM code given under pfd_dec in the microarchitecture.
+Every other register resets to zero.
+
+A low pulse of ``rst_n`` of any length, also one that ends between two rising edges of ``clk``,
+resets the block.
 
 The block has one clock and one reset, so no part of it is reset alone.
 
@@ -450,7 +461,8 @@ push in the cycle a status record retires    the entry is freed first, the push 
 two decoder lanes ready on m_axis_bits       lower user index first, packets never interleave
 status record and bit packets of one job     every packet of the job before its record
 table write while a job names the table      refused with SLVERR, the table is unchanged
-table write while a commit is pending        refused with SLVERR, the table is unchanged
+permutation table write while a commit is    refused with SLVERR, the table is unchanged
+pending
 table write during a parity rebuild          accepted, a PERM_COMMIT builds when the rebuild
                                              ends, a PERM_CTRL to the rebuilt bank stops it
 PERM_DATA after the load has reached the     accepted, the entry is dropped and the bank
@@ -492,8 +504,8 @@ ABORT naming a job that is being flushed     no effect, the job retires with its
 ABORT of other jobs, a push, any register    served as at any other time
 access or a start beat on an input port
 during a flush
-IRQ_STATUS write of 1 in the cycle the bit's the bit stays set
-event occurs
-CYCLES_MAX write in the cycle a record       the register is cleared and then takes that
-leaves                                       record's word 3
+IRQ_STATUS write of 1 that takes effect at   the bit stays set
+the edge at which the bit's event occurs
+CYCLES_MAX write that takes effect at the    the register is cleared and then takes that
+edge at which a record's last word is taken  record's word 3
 ============================================ ===============================================

@@ -140,7 +140,7 @@ The frequency pass walks subcarriers in forward-output order. The position ``p``
 Forward transform of the antennas
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The framers record each antenna's peak. With ``P`` the largest peak over the job's antennas, the
+The framers record each antenna's peak over the 1,024 samples that follow the prefix. With ``P`` the largest peak over the job's antennas, the
 input shift is ``s = 14 - (bitlen(P) - 1)`` for ``1 <= P <= 32767`` and ``s = 0`` for ``P = 0``
 or ``P = 32768``. Every sample enters as ``x << s``, which fits 16 bits. The output is
 
@@ -299,7 +299,8 @@ For a QPSK user the bit LLRs are ``L0 = 2 sqrt(2) Re(z) / (1 - var q0)`` and
 ``L1 = 2 sqrt(2) Im(z) / (1 - var q0)``, positive for bit value 0. Per user and iteration,
 ``pfd_map`` forms:
 
-1. ``den = (2^37 - var * q0) >> 19`` as a signed value, clamped to ``[PFD_DEN_MIN, 2^18 - 1]``.
+1. ``den = (2^37 - var * q0) >> 19`` as a signed value, clamped to ``[PFD_DEN_MIN, 2^18 - 1]`` with
+   ``PFD_DEN_MIN = 16``.
 2. ``(y, e) = recip(den)`` and ``C = rshr(PFD_K2R2 * y, 17)`` (``PFD_K2R2 = 46341``).
 
 Each LLR is then ``ssat(rshr(v * C, e + 16 - sh), 127)`` for ``v`` the real or imaginary part of
