@@ -1108,7 +1108,11 @@ module pfd_sch_bound_props (
     input logic [           5:0] map_var_user,
     input logic                  dec_bits_idle,
     input logic [           1:0] sch_rel_valid,
-    input logic                  sch_dec_drop
+    input logic                  sch_dec_drop,
+    input logic                  job_take,
+    input logic [         116:0] job_desc,
+    input logic                  retire_valid,
+    input logic [           3:0] retire_code
 );
 
   `include "pfd_defs.vh"
@@ -1369,11 +1373,64 @@ module pfd_sch_bound_props (
   localparam int StepDrain = LBits + 8;
   localparam int StepFlush = LBits + 16;
 
-  function automatic int bound_of(input int antennas, input int users, input int iterations);
+  localparam int MaxInvalidAhead = PFD_QUEUE_DEPTH - 4;
+
+  function automatic int bound_of(input int antennas, input int users, input int iterations,
+                                  input int invalid_ahead);
     bound_of = (antennas + 2) * StepFront +
         iterations * (StepFirst + (users - 1) * StepNext + StepDecide + (users + 1) * StepGather + 1) +
-        StepDrain + StepFlush + 3;
+        StepDrain + StepFlush + invalid_ahead + 2 + 1;
   endfunction
+
+  // taken jobs without a retirement pulse, oldest first, with a flag for each INVALID one
+  logic [PFD_QUEUE_DEPTH:0] taken_invalid;
+  int unsigned taken_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_invalid <= '0;
+      taken_count <= 0;
+    end else begin
+      logic [PFD_QUEUE_DEPTH:0] flags;
+      int unsigned count;
+      flags = taken_invalid;
+      count = taken_count;
+      if (retire_valid && count != 0) begin
+        flags = flags >> 1;
+        count--;
+      end
+      if (job_take && count <= PFD_QUEUE_DEPTH) begin
+        flags[count] = job_desc[PFD_D_INVALID];
+        count++;
+      end
+      taken_invalid <= flags;
+      taken_count <= count;
+    end
+  end
+
+  // INVALID jobs ahead of the oldest bound job that have not retired by the end of this cycle
+  int unsigned invalid_ahead;
+
+  always_comb begin
+    logic leading;
+    invalid_ahead = 0;
+    leading = 1'b1;
+    for (int index = 0; index <= PFD_QUEUE_DEPTH; index++) begin
+      if (index >= int'(retire_valid) && index < int'(taken_count) && leading) begin
+        if (taken_invalid[index]) invalid_ahead++;
+        else leading = 1'b0;
+      end
+    end
+  end
+
+  taken_within_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) taken_count <= PFD_QUEUE_DEPTH)
+  else $error("%m: %0d taken jobs wait for retirement", $sampled(taken_count));
+
+  retire_in_take_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_valid |-> taken_count != 0 && taken_invalid[0] == (retire_code == 4'(PFD_ST_INVALID)))
+  else $error("%m: retirement with code %0d is not that of the oldest taken job", $sampled(retire_code));
 
   int job_antennas;
   int job_users;
@@ -1401,6 +1458,8 @@ module pfd_sch_bound_props (
   wire decided_all = feed_done && all_decided;
   logic decided_was;
   logic clear_was;
+  logic finish_was;
+  int unsigned retire_wait;
   int unsigned front_age;
   int unsigned feed_age;
   int unsigned gather_step_age;
@@ -1418,6 +1477,8 @@ module pfd_sch_bound_props (
     if (!rst_n) begin
       decided_was <= 1'b0;
       clear_was <= 1'b0;
+      finish_was <= 1'b0;
+      retire_wait <= 0;
       front_age <= 0;
       feed_age <= 0;
       gather_step_age <= 0;
@@ -1431,6 +1492,8 @@ module pfd_sch_bound_props (
     end else begin
       decided_was <= decided_all;
       clear_was <= proc_clear;
+      finish_was <= head_finish;
+      if (finish_was) retire_wait <= invalid_ahead;
       front_age <= (job_begin || sch_fwd_start) ? 1 : older(front_age, stall);
       feed_age <= (pass_start || feed_event) ? 1 : older(feed_age, stall);
       gather_step_age <= (soft_go || (decided_all && !decided_was)) ? 1 : older(gather_step_age, stall);
@@ -1501,9 +1564,15 @@ module pfd_sch_bound_props (
       proc_clear && clear_was && proc_state != StateDone |-> step_age <= StepFlush)
   else $error("%m: flush not done %0d cycles after the expiry", StepFlush);
 
+  // the finished job retires after the INVALID jobs ahead of it, one a cycle
+  invalid_ahead_within :
+  assert property (@(posedge clk) disable iff (!rst_n) finish_was |-> invalid_ahead <= MaxInvalidAhead)
+  else $error("%m: %0d INVALID jobs ahead of the finished job", $sampled(invalid_ahead));
+
   retire_step :
-  assert property (@(posedge clk) disable iff (!rst_n) proc_state == StateDone |-> step_age <= 3)
-  else $error("%m: job not retired 2 cycles after its finish");
+  assert property (@(posedge clk) disable iff (!rst_n) proc_state == StateDone |-> step_age <= retire_wait + 2)
+  else $error("%m: job not retired %0d cycles after its finish, with %0d INVALID jobs ahead of it",
+              $sampled(retire_wait) + 2, $sampled(retire_wait));
 
   passes_within_cap :
   assert property (@(posedge clk) disable iff (!rst_n) proc_state != StateIdle |-> passes <= held_iterations)
@@ -1515,6 +1584,7 @@ module pfd_sch_bound_props (
   int unsigned jobs_checked;
   int unsigned worst_elapsed;
   int worst_bound;
+  int unsigned most_invalid_ahead;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1525,13 +1595,18 @@ module pfd_sch_bound_props (
       jobs_checked <= 0;
       worst_elapsed <= 0;
       worst_bound <= 0;
+      most_invalid_ahead <= 0;
     end else if (job_begin) begin
       job_open <= 1'b1;
       job_forced <= engine_forced;
-      job_bound <= bound_of(job_antennas, job_users, job_iterations);
+      job_bound <= bound_of(job_antennas, job_users, job_iterations, 0);
       elapsed <= 1;
     end else if (job_open) begin
       elapsed <= older(elapsed, stall);
+      if (finish_was) begin
+        job_bound <= bound_of(held_antennas, held_users, held_iterations, int'(invalid_ahead));
+        if (invalid_ahead > most_invalid_ahead) most_invalid_ahead <= invalid_ahead;
+      end
       if (engine_forced) job_forced <= 1'b1;
       if (head_retired) begin
         job_open <= 1'b0;
@@ -1552,8 +1627,8 @@ module pfd_sch_bound_props (
   else $error("%m: job not retired %0d cycles after the begin of its processing", $sampled(job_bound));
 
   final begin
-    $display("completion bound: %0d jobs within their bounds, longest %0d cycles of %0d", jobs_checked,
-             worst_elapsed, worst_bound);
+    $display("completion bound: %0d jobs within their bounds, longest %0d cycles of %0d, at most %0d INVALID jobs ahead of a finished job",
+             jobs_checked, worst_elapsed, worst_bound, most_invalid_ahead);
     $display("latencies seen: forward %0d, pass %0d, gains %0d, last %0d, read %0d, assign %0d, decode %0d, gather %0d, bits %0d",
              seen_fwd, seen_pass, seen_gains, seen_last, seen_read, seen_assign, seen_dec, seen_gather, seen_bits);
   end
@@ -1599,5 +1674,9 @@ bind pfd_top pfd_sch_bound_props u_sch_bound_props (
     .map_var_user    (u_sch.u_seq.map_var_user),
     .dec_bits_idle   (u_sch.u_seq.dec_bits_idle),
     .sch_rel_valid   (u_sch.u_seq.sch_rel_valid),
-    .sch_dec_drop    (u_sch.u_seq.sch_dec_drop)
+    .sch_dec_drop    (u_sch.u_seq.sch_dec_drop),
+    .job_take        (sch_job_take),
+    .job_desc        (ctl_job_desc),
+    .retire_valid    (sch_retire_valid),
+    .retire_code     (sch_retire_code)
 );
