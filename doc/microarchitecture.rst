@@ -138,8 +138,15 @@ iteration end, or the next gather started   the last decision, or the gather    
                                             started before
 drain                                       the end of the last iteration          S_drain = L_bits + 8
 flush                                       the rise of ``proc_clear``             S_flush = L_bits + 16
-retirement                                  ``head_finish``                        2
+retirement                                  ``head_finish``                        S_retire = N + 2
 =========================================== ====================================== ============================================
+
+Records leave in take order, so the INVALID jobs taken ahead of a finished job retire before it, one
+per cycle. ``N`` is the number of them that have not retired (``sch_retire_valid``) by the end of
+the cycle after ``head_finish``. At most 16 taken jobs wait for retirement, the job and the bound job
+ahead of it among them. The job begins no earlier than the cycle after the retirement of that bound
+job, and two of the INVALID jobs between them have retired by the end of the cycle after the begin,
+so ``N`` is at most 12.
 
 At most ``A + 2`` forward starts precede the first pass, because up to two gathers of the previous
 job may still wait for the forward engine. At most ``U`` gathers start after the last decision of an
@@ -150,12 +157,13 @@ iteration, and a job runs at most ``I`` iterations. An iteration therefore ends 
 cycles of its pass start. A flush cuts short the step in which the watchdog expires, so every job
 retires within
 
-   T = (A + 2) S_front + I T_iter + S_drain + S_flush + 3
+   T = (A + 2) S_front + I T_iter + S_drain + S_flush + S_retire + 1
 
-cycles of its begin. For four antennas, eight users and a cap of 8 at the full-size bounds, T is
-228,793 cycles, against 66,274 measured by ``make test-top-target-eight-iterations-sim``. The
-bound takes every latency at its worst and one after the other, where the schedule above overlaps
-them, so it is a guarantee of progress and not the budget, which the targets' tests check.
+cycles of its begin. For four antennas, eight users, a cap of 8 and ``N`` = 12 at the full-size
+bounds, T is 228,805 cycles, against 66,274 measured by
+``make test-top-target-eight-iterations-sim``. The bound takes every latency at its worst and one
+after the other, where the schedule above overlaps them, so it is a guarantee of progress and not
+the budget, which the targets' tests check.
 
 Unit boundaries
 ---------------
@@ -1012,7 +1020,8 @@ slot, as they do for the estimates. A bound job is announced on ``sch_bind_*`` o
 ends when both ``fft_rx_done`` and the estimates framer have reported it. Its result is MALFORMED if
 either port saw a wrong length, else MISSING if either saw a newer block, else OK. A job whose
 reception failed releases its sample slot at once and retires with that code. An INVALID job retires
-as soon as every job ahead of it has retired, with zero fields.
+as soon as every job ahead of it has retired, with zero fields. A bound job retires in the cycle after
+its finish, or later, in the cycle after the last job ahead of it retires.
 
 The cycle count of a job (status word 3) runs from the cycle in which a port accepted the job's last
 input beat to the cycle of its ``sch_retire_valid`` pulse, as the interface specification defines
