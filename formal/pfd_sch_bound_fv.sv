@@ -29,7 +29,8 @@ module pfd_sch_bound_fv (
     input logic [1:0] dec_done_valid,
     input logic [5:0] dec_done_user,
     input logic [1:0] dec_done_crc,
-    input logic       dec_bits_idle
+    input logic       dec_bits_idle,
+    input logic [3:0] next_invalid_ahead
 );
 
   `include "pfd_defs.vh"
@@ -45,6 +46,7 @@ module pfd_sch_bound_fv (
   localparam int LDec = 4;
   localparam int LGather = 2;
   localparam int LBits = 2;
+  localparam int MaxInvalidAhead = PFD_QUEUE_DEPTH - 4;
   localparam int AgeWidth = 3;
   localparam int AgeMax = (1 << AgeWidth) - 1;
 
@@ -118,7 +120,9 @@ module pfd_sch_bound_fv (
   logic                         busy_proc;
   logic [ Users*PFD_GAIN_W-1:0] slv_q0;
 
-  // head job of pfd_sch_jobs, held while it is processed and retired two cycles after its finish
+  // Head job of pfd_sch_jobs, held while it is processed. After its finish, pfd_sch_jobs retires
+  // the INVALID jobs ahead of it one a cycle, the job in the cycle after the last of them, and
+  // raises head_retired one cycle later.
   localparam logic [2:0] StateIdle = 3'd0;
 
   logic [     Users-1:0] held_users;
@@ -130,6 +134,9 @@ module pfd_sch_bound_fv (
   logic [PFD_DESC_W-1:0] head_desc;
   logic                  seq_idle;
   logic                  finished_q;
+  logic [           3:0] invalid_ahead;
+  logic [           3:0] retire_wait;
+  logic                  retire_now;
   logic                  head_retired;
 
   assign seq_idle   = u_seq.proc_q == StateIdle;
@@ -151,7 +158,10 @@ module pfd_sch_bound_fv (
     assume (next_users != '0 && next_ants != '0 && next_ants[3:2] == '0);
     assume (next_cap_0 != '0 && 32'(next_cap_0) <= Cap);
     assume (next_cap_1 != '0 && 32'(next_cap_1) <= Cap);
+    assume (32'(next_invalid_ahead) <= MaxInvalidAhead);
   end
+
+  assign retire_now = finished_q && invalid_ahead == '0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,8 +169,10 @@ module pfd_sch_bound_fv (
       held_ants    <= '0;
       held_cap[0]  <= '0;
       held_cap[1]  <= '0;
-      finished_q   <= 1'b0;
-      head_retired <= 1'b0;
+      finished_q    <= 1'b0;
+      invalid_ahead <= '0;
+      retire_wait   <= '0;
+      head_retired  <= 1'b0;
     end else begin
       if (seq_idle) begin
         held_users  <= next_users;
@@ -168,8 +180,15 @@ module pfd_sch_bound_fv (
         held_cap[0] <= next_cap_0;
         held_cap[1] <= next_cap_1;
       end
-      finished_q   <= head_finish;
-      head_retired <= finished_q;
+      if (head_finish) begin
+        finished_q    <= 1'b1;
+        invalid_ahead <= next_invalid_ahead;
+        retire_wait   <= next_invalid_ahead;
+      end else begin
+        if (retire_now) finished_q <= 1'b0;
+        if (invalid_ahead != '0) invalid_ahead <= invalid_ahead - 1'b1;
+      end
+      head_retired <= retire_now;
     end
   end
 
@@ -581,7 +600,8 @@ module pfd_sch_bound_fv (
       assert (!(u_seq.proc_q == StateDrain && !proc_clear) || 32'(step_age) <= StepDrain);
       flush_step :
       assert (!(proc_clear && clear_was && u_seq.proc_q != StateDone) || 32'(step_age) <= StepFlush);
-      retire_step : assert (!(u_seq.proc_q == StateDone && !seq_idle) || step_age <= step_t'(3));
+      retire_step :
+      assert (u_seq.proc_q != StateDone || 32'(step_age) <= 32'(retire_wait) + 2);
       passes_within_cap : assert (seq_idle || 32'(passes) <= iterations);
     end
   end
@@ -591,6 +611,7 @@ module pfd_sch_bound_fv (
       cover (head_retired && passes == 3'(Cap) && users == Users && antennas == 2);
       cover (head_retired && proc_clear && u_seq.fail_code_q == 4'(PFD_ST_WATCHDOG));
       cover (head_retired && u_seq.fail_q && u_seq.fail_code_q == 4'(PFD_ST_ABORTED));
+      cover (head_retired && 32'(retire_wait) == MaxInvalidAhead);
       cover (job_begin && gather_count != '0);
       cover (iterating && decided_all && late_gathers == 3'(Users));
     end

@@ -56,6 +56,7 @@ module pfd_sch_fail_fv (
   localparam int Bound = 4;
   localparam int Taken = PFD_QUEUE_DEPTH;
   localparam int PositionWidth = 2;
+  localparam int MaxInvalidAhead = PFD_QUEUE_DEPTH - 4;
   localparam logic [3:0] CodeInvalid = 4'(PFD_ST_INVALID);
   localparam logic [3:0] CodeAborted = 4'(PFD_ST_ABORTED);
   localparam logic [3:0] CodeTimeout = 4'(PFD_ST_TIMEOUT);
@@ -970,6 +971,33 @@ module pfd_sch_fail_fv (
     end
   end
 
+  // INVALID jobs ahead of the head bound job. Records leave in take order, so they retire first, and
+  // a job begins no earlier than 2 cycles after the job before it retires.
+  logic [4:0] invalid_ahead;
+
+  always @* begin
+    logic leading;
+    invalid_ahead = '0;
+    leading = 1'b1;
+    for (int index = 0; index < Taken; index++) begin
+      if (5'(index) < taken_count && leading) begin
+        if (taken_invalid[index]) invalid_ahead = invalid_ahead + 1'b1;
+        else leading = 1'b0;
+      end
+    end
+  end
+
+  always @* begin
+    if (rst_n && bound_count != '0) begin
+      invalid_ahead_of_begun :
+      assert (u_seq.proc_q == StateIdle || (u_seq.proc_q == StateDone && u_jobs.head_retired) ||
+          32'(invalid_ahead) <= MaxInvalidAhead);
+      invalid_ahead_of_ready :
+      assert (u_seq.proc_q != StateIdle || !head_ready || 32'(invalid_ahead) <= MaxInvalidAhead + 1);
+      invalid_ahead_of_bound : assert (32'(invalid_ahead) <= MaxInvalidAhead + 2);
+    end
+  end
+
   for (genvar position = 0; position < Bound; position++) begin : g_bound
     logic [1:0] index;
 
@@ -1025,6 +1053,8 @@ module pfd_sch_fail_fv (
       cover (head_finish && flush_q && proc_code == CodeAborted);
       cover (head_finish && flush_q && proc_code == CodeParity);
       cover (sch_retire_valid && retire_was_failed && retire_was_code == CodeWatchdog);
+      cover (u_seq.proc_q == StateDone && !u_jobs.head_retired &&
+          32'(invalid_ahead) == MaxInvalidAhead);
     end
   end
 
