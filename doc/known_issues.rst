@@ -89,7 +89,7 @@ Weaknesses
 - The completion bound is proved step by step at reduced sizes. The proof asserts each step bound
   and the counts that the bound multiplies, and the sum ``T`` follows from them, because the proof
   does not close on one counter over a whole job (``formal/README.rst``). The bound is loose, 228,805
-  cycles for 8 users at 8 iterations against 66,274 measured, because it takes the latencies one
+  cycles for 8 users at 8 iterations against 66,275 measured, because it takes the latencies one
   after the other.
 - The engines' latency bounds are assumptions of that proof and hold by simulation only. Cycles
   in which any permutation bank is held are not counted, also when the job does not use that bank,

@@ -160,7 +160,7 @@ retires within
    T = (A + 2) S_front + I T_iter + S_drain + S_flush + S_retire + 1
 
 cycles of its begin. For four antennas, eight users, a cap of 8 and ``N`` = 12 at the full-size
-bounds, T is 228,805 cycles, against 66,274 measured by
+bounds, T is 228,805 cycles, against 66,275 measured by
 ``make test-top-target-eight-iterations-sim``. The bound takes every latency at its worst and one
 after the other, where the schedule above overlaps them, so it is a guarantee of progress and not
 the budget, which the targets' tests check.
