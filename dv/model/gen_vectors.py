@@ -779,7 +779,7 @@ def generate_top(case, seed, out):
     bank_state = {}
 
     writes.append(("W", ADDR["PIVOT_FLOOR"], int(case.get("pivot_floor", 64))))
-    writes.append(("W", ADDR["CTRL"], 1))
+    writes.append(("W", ADDR["CTRL"], int(case.get("enable", 1))))
     if "timeout" in case:
         writes.append(("W", ADDR["TIMEOUT"], int(case["timeout"])))
         writes.append(("R", ADDR["TIMEOUT"], 0xFFFFFFFF, int(case["timeout"])))
