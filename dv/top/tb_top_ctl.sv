@@ -2780,6 +2780,332 @@
     ctl_records_end();
   endtask
 
+  // INVALID jobs between two valid jobs that CTRL.enable keeps from binding a block
+  localparam int CtlRunSpacing = 40;
+
+  // the held PUSH of the next job, written no earlier than the given cycle
+  task automatic ctl_push_from(input int earliest, output int answer);
+    if (!(register_kind[ctl_line] == LineWrite && register_address[ctl_line] == AddrPush)) begin
+      $fatal(1, "regs.txt line %0d: a PUSH write expected", ctl_line + 1);
+    end
+    while (cycle < earliest) @(negedge clk);
+    write_expect(AddrPush, register_data[ctl_line], 4'hf, RespOkay);
+    answer = axil_write_answer;
+    ctl_line++;
+    pushes++;
+    ctl_jobs_pushed++;
+    $display("%0d: job %0d (tag %02x) pushed", cycle, pushes, job_tag[pushes-1]);
+  endtask
+
+  // jobs first to last pushed CtlRunSpacing cycles apart; returns the answer of the last push
+  task automatic ctl_push_run(input int first, input int last, output int answer);
+    answer = -1;
+    for (int job = first; job <= last; job++) begin
+      ctl_play_job(1'b1);
+      ctl_push_from(answer < 0 ? cycle : answer + CtlRunSpacing, answer);
+    end
+  endtask
+
+  // the valid jobs at both ends of a run, which the model expects ABORTED, and INVALID between
+  task automatic ctl_run_shape(input int first, input int last);
+    for (int job = first; job <= last; job++) begin
+      if (job == first || job == last) begin
+        check(int'(status_expected[PFD_STATUS_BEATS*job][11:8]) == PFD_ST_ABORTED &&
+              job_inject[job] == "abort_queued", $sformatf(
+              "vectors: job tag %02x must be a valid job aborted in the queue", job_tag[job]));
+      end else begin
+        check(ctl_invalid(job) && job_users[job] == 0, $sformatf(
+              "vectors: job tag %02x must be INVALID with no active user", job_tag[job]));
+      end
+    end
+  endtask
+
+  task automatic ctl_invalid_run_test();
+    int answer;
+    int first_end = 5;
+    int second_end = 21;
+    if (job_count != 22) $fatal(1, "the invalid-run test needs a case of 22 jobs");
+    ctl_run_shape(0, first_end);
+    ctl_run_shape(first_end + 1, second_end);
+
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    repeat (10) @(negedge clk);
+    ctl_quiet_checks = 1'b1;
+    ctl_release(16'(job_number[0] - 3), AddrCtrl, 32'd0, AddrCtrl, 32'd0);
+    write_expect(AddrIrqEnable, 32'(CtlRecordIrqs), 4'hf, RespOkay);
+
+    // A, four INVALID jobs and B, with the framers disabled, so A waits and holds every record
+    ctl_push_run(0, first_end, answer);
+    read_expect(AddrCtrl, 32'd0, 32'hffff_ffff, "CTRL with the first run queued");
+    read_expect(AddrStatus, 32'(first_end + 1), 32'h0000_011f, "STATUS with the first run queued");
+    while (cycle < answer + CtlRunSpacing) @(negedge clk);
+    check(records_got == 0, $sformatf("%0d records left before the abort, while the first job waits",
+                                      records_got));
+    ctl_abort(9'h100);
+    ctl_wait_record(first_end);
+    repeat (QuietCycles) @(negedge clk);
+    check(records_got == first_end + 1, $sformatf(
+          "%0d records after the abort of the first run, expected %0d", records_got, first_end + 1));
+    ctl_record_irq(1'b1, "after the first run");
+    read_expect(AddrCntJobs, 32'(first_end + 1), 32'hffff_ffff, "CNT_JOBS after the first run");
+    read_expect(AddrCntFailed, 32'(first_end + 1), 32'hffff_ffff, "CNT_FAILED after the first run");
+
+    // the queue filled the same way, with block numbers that wrap, and one push more refused
+    ctl_push_run(first_end + 1, second_end, answer);
+    read_expect(AddrStatus, 32'd16, 32'h0000_011f, "STATUS with the queue full");
+    write_expect(AddrPush, 32'd1, 4'hf, RespSlvErr);
+    read_expect(AddrIrqStatus, 32'h02, 32'h0000_0043, "IRQ_STATUS after a push to the full queue");
+    write_expect(AddrIrqStatus, 32'h02, 4'hf, RespOkay);
+    read_expect(AddrPushCount, 32'(second_end + 1), 32'hffff_ffff, "PUSH_COUNT with the queue full");
+    read_expect(AddrCntRefused, 32'd1, 32'hffff_ffff, "CNT_REFUSED with the queue full");
+    while (cycle < answer + CtlRunSpacing) @(negedge clk);
+    check(records_got == first_end + 1, $sformatf(
+          "%0d records left before the second abort, while the run's first job waits", records_got));
+    ctl_abort(9'h100);
+    ctl_wait_record(second_end);
+    repeat (QuietCycles) @(negedge clk);
+    check(records_got == second_end + 1, $sformatf(
+          "%0d records after the abort of the full queue, expected %0d", records_got,
+          second_end + 1));
+    ctl_record_irq(1'b1, "after the full queue");
+
+    // no packet, and the counters of 22 failed records with word 3 zero
+    check(ctl_valid_cycle.size() == 0 && packets_got == 0 && packet_now.size() == 0, $sformatf(
+          "%0d packet headers offered on m_axis_bits, none expected", ctl_valid_cycle.size()));
+    read_expect(AddrCntJobs, 32'(second_end + 1), 32'hffff_ffff, "CNT_JOBS at the end");
+    read_expect(AddrCntFailed, 32'(second_end + 1), 32'hffff_ffff, "CNT_FAILED at the end");
+    read_expect(AddrCntCrcFail, 32'd0, 32'hffff_ffff, "CNT_CRC_FAIL at the end");
+    read_expect(AddrCntPivot, 32'd0, 32'hffff_ffff, "CNT_PIVOT at the end");
+    read_expect(AddrCntRefused, 32'd1, 32'hffff_ffff, "CNT_REFUSED at the end");
+    read_expect(AddrCyclesLast, 32'd0, 32'hffff_ffff, "CYCLES_LAST at the end");
+    read_expect(AddrCyclesMax, 32'd0, 32'hffff_ffff, "CYCLES_MAX at the end");
+    read_expect(AddrStatus, 32'd0, 32'h0001_031f, "STATUS after the last record");
+    read_expect(AddrPushCount, 32'(second_end + 1), 32'hffff_ffff, "PUSH_COUNT at the end");
+  endtask
+
+  // irq at the port, sampled IrqSampleDelay after every rising edge of a window that starts at a
+  // falling edge; edges are counted from 1 within the window
+  localparam realtime IrqSampleDelay = 0.5ns;
+  localparam int IrqLead = 3;
+  localparam int IrqWindow = 12;
+
+  logic irq_after[$];
+  logic bvalid_after[$];
+  int irq_changes = 0;
+  bit irq_watching = 1'b0;
+
+  // every change of irq, so that a pulse between two samples is seen as well
+  always @(irq) begin
+    if (irq_watching) irq_changes++;
+  end
+
+  // one cycle from a falling edge: the handshakes just before the rising edge, the outputs just
+  // after it
+  task automatic irq_step(output bit address_now, output bit data_now, output bit response_now,
+                          output bit last_now);
+    #(SampleDelay);
+    address_now = s_axi_awvalid && s_axi_awready;
+    data_now = s_axi_wvalid && s_axi_wready;
+    response_now = s_axi_bvalid && s_axi_bready;
+    last_now = m_axis_status_tvalid && m_axis_status_tready && m_axis_status_tlast;
+    @(posedge clk);
+    #(IrqSampleDelay);
+    irq_after.push_back(irq);
+    bvalid_after.push_back(s_axi_bvalid);
+    @(negedge clk);
+  endtask
+
+  // lets the words of the pending record go up to its last, which is held on m_axis_status
+  task automatic irq_hold_last(input string what);
+    int waited = 0;
+    while (!(m_axis_status_tvalid && m_axis_status_tlast) && waited < 1000) begin
+      if (m_axis_status_tvalid) force m_axis_status_tready = 1'b1;
+      else force m_axis_status_tready = 1'b0;
+      @(negedge clk);
+      waited++;
+    end
+    force m_axis_status_tready = 1'b0;
+    check(waited < 1000, {what, ": no record with its last word on m_axis_status"});
+  endtask
+
+  // A window with a write offered after the lead-in, or none. With take_last the held last word
+  // of a record is released at the falling edge after the edge at which the write's address and
+  // data have both been taken, or after the lead-in without a write, so that it is taken on the
+  // next edge. Returns the edge at which bvalid rose and the edge at which the last word was taken.
+  task automatic irq_window(input bit write, input logic [11:0] address, input logic [31:0] data,
+                            input bit take_last, input string what, output int response_edge,
+                            output int last_edge);
+    bit address_done = 1'b0;
+    bit data_done = 1'b0;
+    bit response_done = 1'b0;
+    bit address_now;
+    bit data_now;
+    bit response_now;
+    bit last_now;
+    int accept_edge = 0;
+    logic [1:0] response = 2'bxx;
+    string samples = "";
+    response_edge = 0;
+    last_edge = 0;
+    check(!take_last || (m_axis_status_tvalid && m_axis_status_tlast), {
+          what, ": the last word of a record must be pending"});
+    irq_after.delete();
+    bvalid_after.delete();
+    irq_changes = 0;
+    irq_watching = 1'b1;
+    for (int edge_index = 1; edge_index <= IrqLead; edge_index++) begin
+      irq_step(address_now, data_now, response_now, last_now);
+    end
+    if (write) begin
+      axil_acquire();
+      s_axi_awvalid = 1'b1;
+      s_axi_awaddr  = address;
+      s_axi_wvalid  = 1'b1;
+      s_axi_wdata   = data;
+      s_axi_wstrb   = 4'hf;
+      s_axi_bready  = 1'b1;
+    end else if (take_last) begin
+      force m_axis_status_tready = 1'b1;
+    end
+    for (int edge_index = IrqLead + 1; edge_index <= IrqWindow; edge_index++) begin
+      irq_step(address_now, data_now, response_now, last_now);
+      if (address_now) begin
+        address_done = 1'b1;
+        s_axi_awvalid = 1'b0;
+      end
+      if (data_now) begin
+        data_done = 1'b1;
+        s_axi_wvalid = 1'b0;
+      end
+      if (response_now && !response_done) begin
+        response_done = 1'b1;
+        response = s_axi_bresp;
+        s_axi_bready = 1'b0;
+      end
+      if (write && bvalid_after[edge_index-1] && response_edge == 0) response_edge = edge_index;
+      if (last_now && last_edge == 0) begin
+        last_edge = edge_index;
+        force m_axis_status_tready = 1'b0;
+      end
+      if (write && address_done && data_done && accept_edge == 0) begin
+        accept_edge = edge_index;
+        if (take_last) force m_axis_status_tready = 1'b1;
+      end
+    end
+    irq_watching = 1'b0;
+    force m_axis_status_tready = 1'b0;
+    if (write) begin
+      s_axi_awvalid = 1'b0;
+      s_axi_wvalid = 1'b0;
+      s_axi_bready = 1'b0;
+      axil_busy = 1'b0;
+      last_activity = cycle;
+      check(response_done && response === RespOkay, $sformatf(
+            "%s: write %03h <= %h answered %b with %0d", what, address, data, response_done,
+            response));
+      check(accept_edge > 0 && response_edge == accept_edge + 1, $sformatf(
+            "%s: address and data taken by edge %0d, bvalid rose at edge %0d, expected the next edge",
+            what, accept_edge, response_edge));
+    end
+    for (int index = 0; index < irq_after.size(); index++) begin
+      samples = {samples, $sformatf("%b", irq_after[index])};
+    end
+    $display("%0d: %s: address and data taken at edge %0d, bvalid rose at %0d, last word taken at %0d, irq after edges 1 to %0d: %s, %0d changes",
+             cycle, what, accept_edge, response_edge, last_edge, irq_after.size(), samples,
+             irq_changes);
+  endtask
+
+  // irq after every edge of the window: `level` up to the edge before `change_edge`, the other
+  // level from it on, and no other change; no change at all when change_edge is zero
+  task automatic irq_expect_change(input logic level, input int change_edge, input string what);
+    logic expected;
+    string wrong = "";
+    for (int edge_index = 1; edge_index <= irq_after.size(); edge_index++) begin
+      expected = (change_edge > 0 && edge_index >= change_edge) ? !level : level;
+      if (irq_after[edge_index-1] !== expected) begin
+        wrong = {wrong, $sformatf(" edge %0d: %b", edge_index, irq_after[edge_index-1])};
+      end
+    end
+    check(change_edge <= 0 || (change_edge > IrqLead && change_edge <= irq_after.size()), $sformatf(
+          "%s: the change at edge %0d lies outside the window", what, change_edge));
+    check(wrong == "", $sformatf("%s: irq expected %b up to edge %0d and %b from it, differs at%s",
+                                 what, level, change_edge - 1, change_edge > 0 ? !level : level,
+                                 wrong));
+    check(irq_changes == (change_edge > 0 ? 1 : 0), $sformatf(
+          "%s: irq changed %0d times in the window", what, irq_changes));
+  endtask
+
+  // irq one cycle behind IRQ_STATUS AND IRQ_ENABLE, for writes, for a record and for both at once
+  task automatic ctl_irq_timing_test();
+    int response_edge;
+    int last_edge;
+    if (job_count != 3) $fatal(1, "the irq timing test needs a case of three jobs");
+    for (int job = 0; job < job_count; job++) begin
+      check(ctl_invalid(job), $sformatf("vectors: job tag %02x must be INVALID", job_tag[job]));
+    end
+
+    ctl_start(7'h00);
+    force m_axis_status_tready = 1'b0;
+
+    // bit 0 enabled and clear, then the last word of a record taken
+    ctl_play_job();
+    irq_hold_last("first record");
+    write_expect(AddrIrqEnable, 32'h01, 4'hf, RespOkay);
+    irq_window(1'b0, 12'h0, 32'd0, 1'b1, "last word taken with bit 0 enabled", response_edge,
+               last_edge);
+    check(last_edge == IrqLead + 1, $sformatf("the first record's last word taken at edge %0d",
+                                              last_edge));
+    irq_expect_change(1'b0, last_edge + 1, "last word taken with bit 0 enabled");
+    read_expect(AddrIrqStatus, 32'h41, 32'h0000_007f, "IRQ_STATUS after the first record");
+
+    // enable cleared, then set again, with bit 0 set
+    irq_window(1'b1, AddrIrqEnable, 32'h00, 1'b0, "IRQ_ENABLE cleared with bit 0 set",
+               response_edge, last_edge);
+    irq_expect_change(1'b1, response_edge + 1, "IRQ_ENABLE cleared with bit 0 set");
+    irq_window(1'b1, AddrIrqEnable, 32'h01, 1'b0, "IRQ_ENABLE set with bit 0 set", response_edge,
+               last_edge);
+    irq_expect_change(1'b0, response_edge + 1, "IRQ_ENABLE set with bit 0 set");
+
+    // bit 0 cleared by a write of 1
+    irq_window(1'b1, AddrIrqStatus, 32'h01, 1'b0, "IRQ_STATUS bit 0 cleared", response_edge,
+               last_edge);
+    irq_expect_change(1'b1, response_edge + 1, "IRQ_STATUS bit 0 cleared");
+    read_expect(AddrIrqStatus, 32'h40, 32'h0000_007f, "IRQ_STATUS after bit 0 was cleared");
+    read_expect(AddrIrqEnable, 32'h01, 32'hffff_ffff, "IRQ_ENABLE before the second record");
+
+    // the enable cleared at the edge at which bit 0 is set: irq stays low
+    ctl_play_job();
+    irq_hold_last("second record");
+    irq_window(1'b1, AddrIrqEnable, 32'h00, 1'b1, "IRQ_ENABLE cleared as the record sets bit 0",
+               response_edge, last_edge);
+    check(last_edge > 0 && last_edge == response_edge, $sformatf(
+          "the second record's last word taken at edge %0d, the write took effect at edge %0d",
+          last_edge, response_edge));
+    irq_expect_change(1'b0, 0, "IRQ_ENABLE cleared as the record sets bit 0");
+    read_expect(AddrIrqStatus, 32'h41, 32'h0000_007f, "IRQ_STATUS after the second record");
+    read_expect(AddrIrqEnable, 32'h00, 32'hffff_ffff, "IRQ_ENABLE after the second record");
+    check(irq === 1'b0, "irq high with IRQ_ENABLE clear after the second record");
+    write_expect(AddrIrqStatus, 32'h7f, 4'hf, RespOkay);
+
+    // the enable set at the edge at which bit 0 is set: high from the next edge
+    ctl_play_job();
+    irq_hold_last("third record");
+    irq_window(1'b1, AddrIrqEnable, 32'h01, 1'b1, "IRQ_ENABLE set as the record sets bit 0",
+               response_edge, last_edge);
+    check(last_edge > 0 && last_edge == response_edge, $sformatf(
+          "the third record's last word taken at edge %0d, the write took effect at edge %0d",
+          last_edge, response_edge));
+    irq_expect_change(1'b0, last_edge + 1, "IRQ_ENABLE set as the record sets bit 0");
+    read_expect(AddrIrqStatus, 32'h41, 32'h0000_007f, "IRQ_STATUS after the third record");
+    write_expect(AddrIrqStatus, 32'h7f, 4'hf, RespOkay);
+    repeat (2) @(negedge clk);
+    check(irq === 1'b0, "irq high after IRQ_STATUS was cleared at the end");
+
+    release m_axis_status_tready;
+    ctl_records_end();
+  endtask
+
   task automatic ctl_main();
     string name;
     ctl_index_blocks();
@@ -2811,6 +3137,8 @@
       "abort-start-beats": ctl_abort_start_test();
       "perm-rebuild-wait": ctl_perm_rebuild_wait_test();
       "perm-commit-interlock": ctl_perm_commit_interlock_test();
+      "invalid-run-abort": ctl_invalid_run_test();
+      "irq-timing": ctl_irq_timing_test();
       default: $fatal(1, "no test %s", ctl_test);
     endcase
     check(packet_now.size() == 0, $sformatf("%0d words of an unfinished packet", packet_now.size()));

@@ -65,7 +65,9 @@ TOP_TESTS := eight-users:top_eight_users_cap1 \
 	abort-start-beats:top_abort_start_beats \
 	perm-rebuild-wait:top_perm_rebuild_wait \
 	perm-commit-interlock:top_perm_commit_interlock \
-	perm-commit-damage:top_perm_commit_damage
+	perm-commit-damage:top_perm_commit_damage \
+	invalid-run-abort:top_invalid_run_abort \
+	irq-timing:top_irq_timing
 
 # extra testbench arguments per test; the targets are the requirements' cycle counts
 TOP_ARGS_unqueued-block := +unqueued_block
@@ -116,6 +118,8 @@ TOP_ARGS_abort-start-beats := +ctl_test=abort-start-beats +max_cycles=1500000
 TOP_ARGS_perm-rebuild-wait := +ctl_test=perm-rebuild-wait +max_cycles=3000000 +status_target=70000
 TOP_ARGS_perm-commit-interlock := +ctl_test=perm-commit-interlock +max_cycles=3000000
 TOP_ARGS_perm-commit-damage := +ctl_test=perm-commit-damage +max_cycles=3000000
+TOP_ARGS_invalid-run-abort := +ctl_test=invalid-run-abort
+TOP_ARGS_irq-timing := +ctl_test=irq-timing
 
 TOP_NAMES := $(foreach t,$(TOP_TESTS),$(word 1,$(subst :, ,$(t))))
 TESTS += $(foreach n,$(TOP_NAMES),top-$(n)-sim top-$(n)-verilator)
