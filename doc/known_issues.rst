@@ -8,7 +8,12 @@ is still run, reported as known-failing, and fails the run if it starts to pass.
 Failing tests
 -------------
 
-None.
+- ``top-invalid-run-abort-sim``: the assertion ``retire_step`` of ``pfd_sch_bound_props`` ("job not
+  retired 2 cycles after its finish") fails 12 times while the aborted and INVALID jobs of the two
+  runs retire, once in the first run and 11 times in the full queue. Every check of the testbench
+  passes, the records included.
+- ``top-invalid-run-abort-verilator``: the same assertion stops the run at its first failure, in
+  the first run.
 
 Missed targets
 --------------
