@@ -8,12 +8,7 @@ is still run, reported as known-failing, and fails the run if it starts to pass.
 Failing tests
 -------------
 
-- ``top-invalid-run-abort-sim``: the assertion ``retire_step`` of ``pfd_sch_bound_props`` ("job not
-  retired 2 cycles after its finish") fails 12 times while the aborted and INVALID jobs of the two
-  runs retire, once in the first run and 11 times in the full queue. Every check of the testbench
-  passes, the records included.
-- ``top-invalid-run-abort-verilator``: the same assertion stops the run at its first failure, in
-  the first run.
+None.
 
 Missed targets
 --------------
