@@ -361,6 +361,11 @@ to 4 cycles after the port takes it. When the counter reaches TIMEOUT, the job's
 as for an abort and the job retires TIMEOUT. A job may become the oldest right after the blocks of
 the job ahead of it have ended, so TIMEOUT must exceed the block period.
 
+A job whose reception an abort or the input watchdog stops retires (``c_retire`` of status word 3)
+no later than 10 cycles after the expiry or after the cycle in which ``s_axi_bvalid`` rises for the
+ABORT write, or 3 cycles after the retirement of the job ahead of it in push order, whichever is
+later.
+
 The processing watchdog runs while WATCHDOG is not zero and a job is processed, and it goes on
 running after the job has failed by an abort or a parity error. Its counter restarts when the
 job's processing begins and in every cycle in which the job makes progress: a frequency pass
