@@ -36,3 +36,42 @@ $(addprefix pnr-,$(UNITS)): pnr-%:
 # the routed netlist against the unit's RTL, by eqcheck
 $(addprefix pnr-equiv-,$(UNITS)): pnr-equiv-%:
 	@tools/pnr_equiv.sh $(PNR_DIR) $*
+
+# the assembled block at both corners: glue synthesized with the units as black boxes, routed units
+# with their parasitics, and the synthesized netlist of a unit that has not been laid out
+ASSEMBLED_DIR := $(PNR_DIR)/assembled
+ASSEMBLED_INSTANCES := ctl fft slv ic map ilv dec sch
+ASSEMBLED_INSERTION ?= 500
+pnr_result = $(PNR_DIR)/$(1)/results/asap7/pfd_$(1)/base/6_final.$(2)
+
+.PHONY: pnr-assembled
+pnr-assembled:
+	@mkdir -p $(ASSEMBLED_DIR)
+	$(MAKE) --no-print-directory synth SYNTH_TOP=pfd_top SYNTH_SDC=syn/pfd_top.sdc SYNTH_DIR=$(ASSEMBLED_DIR)/glue \
+		SYNTH_BLACKBOXES="$(addprefix pfd_,$(ASSEMBLED_INSTANCES))" NPROC=$(NUM_CORES)
+	@for unit in $(ASSEMBLED_INSTANCES); do \
+		if [ ! -f $(call pnr_result,$$unit,spef) ] && [ ! -f $(PNR_DIR)/$$unit/synth/pfd_$$unit.v ]; then \
+			$(MAKE) --no-print-directory synth SYNTH_TOP=pfd_$$unit SYNTH_FILELIST=rtl/$$unit.f \
+				SYNTH_SDC=syn/unit.sdc SYNTH_DIR=$(PNR_DIR)/$$unit/synth NPROC=$(NUM_CORES) || exit 1; \
+		fi; \
+	done
+	@routed=""; synthesized=""; \
+	for unit in $(ASSEMBLED_INSTANCES); do \
+		if [ -f $(call pnr_result,$$unit,spef) ] && [ -f $(call pnr_result,$$unit,v) ]; then \
+			routed="$$routed u_$$unit $(CURDIR)/$(call pnr_result,$$unit,v) $(CURDIR)/$(call pnr_result,$$unit,spef)"; \
+		else \
+			synthesized="$$synthesized u_$$unit $(CURDIR)/$(PNR_DIR)/$$unit/synth/pfd_$$unit.v"; \
+		fi; \
+	done; \
+	status=0; \
+	for corner in WC BC; do \
+		libs=$$(PNR_MACROS="$(MACRO_NAMES)" $(MAKE) -s -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+			PNR_TOP=pfd_top PNR_NETLIST=none PNR_SDC=none print-$${corner}_LIB_FILES | sed 's/^[A-Z_]*: *//'); \
+		echo "assembled block at $$corner: laid out:$$(echo $$routed | tr ' ' '\n' | grep '^u_' | tr '\n' ' ')"; \
+		ASSEMBLED_LIBS="$$libs" ASSEMBLED_GLUE=$(ASSEMBLED_DIR)/glue/pfd_top.v ASSEMBLED_ROUTED="$$routed" \
+		ASSEMBLED_SYNTHESIZED="$$synthesized" ASSEMBLED_SDC=syn/pfd_top.sdc ASSEMBLED_INSERTION=$(ASSEMBLED_INSERTION) \
+			timeout 3600 sta -no_init -exit syn/assembled.tcl > $(ASSEMBLED_DIR)/$$corner.log 2>&1 || status=1; \
+		grep -E '^check |^Error' $(ASSEMBLED_DIR)/$$corner.log | sed "s/^/$$corner /" || status=1; \
+		grep -q '^check hold_wns' $(ASSEMBLED_DIR)/$$corner.log || status=1; \
+		grep -E '^check (setup|hold)_violations [1-9]' $(ASSEMBLED_DIR)/$$corner.log > /dev/null && status=1; \
+	done; exit $$status

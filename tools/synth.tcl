@@ -47,7 +47,14 @@ set include_options {}
 foreach dir $includes {
   lappend include_options -include $dir
 }
-read_rtl -top $top {*}$include_options {*}$sources
+# modules left as instances, for the glue of the assembled block
+set blackbox_options {}
+if {[info exists ::env(SYNTH_BLACKBOXES)]} {
+  foreach module $::env(SYNTH_BLACKBOXES) {
+    lappend blackbox_options -blackbox $module
+  }
+}
+read_rtl -top $top {*}$include_options {*}$blackbox_options {*}$sources
 read_sdc $sdc
 
 # stages of the build for the equivalence check, when a folder is given
