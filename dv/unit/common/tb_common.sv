@@ -225,7 +225,6 @@ module tb_common;
 
   // reset, its synchronizer and the local release: release after exactly two rising edges
   task automatic apply_reset(input int cycles);
-    int edges;
     @(negedge clk);
     rst_n = 1'b0;
     #1;
@@ -239,7 +238,11 @@ module tb_common;
       check(skid_in_ready === 1'b0 && skid_out_valid === 1'b0, "skid handshakes in reset");
     end
     rst_n = 1'b1;
-    edges = 0;
+    expect_release();
+  endtask
+
+  task automatic expect_release();
+    int edges = 0;
     while (dut_rst_n !== 1'b1 && edges < 5) begin
       check(local_rst_n === '0, $sformatf("local reset released early: %b", local_rst_n));
       @(posedge clk);
@@ -248,6 +251,18 @@ module tb_common;
     end
     check(edges == 2, $sformatf("synchronized reset released after %0d edges", edges));
     check(local_rst_n === '1, $sformatf("local reset %b after %0d edges", local_rst_n, edges));
+  endtask
+
+  // a low pulse of rst_n that starts and ends between two rising edges, in either phase of clk
+  task automatic apply_pulse(input bit high_phase);
+    @(negedge clk);
+    if (high_phase) @(posedge clk);
+    #1 rst_n = 1'b0;
+    #1;
+    check(dut_rst_n === 1'b0, "synchronized reset not asserted by a short pulse");
+    check(local_rst_n === '0, $sformatf("local reset not asserted by a short pulse: %b", local_rst_n));
+    rst_n = 1'b1;
+    expect_release();
   endtask
 
   // single-port RAM: random traffic against a model
@@ -638,6 +653,8 @@ module tb_common;
     test_ram_tp_parity();
     test_streams(3000, 1700);
     test_skid_rate(100);
+    apply_pulse(1'b0);
+    apply_pulse(1'b1);
 
     repeat (5) @(negedge clk);
     if (errors == 0 && checks > 0) begin
