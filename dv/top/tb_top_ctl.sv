@@ -114,10 +114,12 @@
   // Releases reset at a falling edge with a write and a read on the register port and a start
   // beat on every input port already offered, and checks that each is accepted on the first
   // transfer edge. Both output streams are ready from the release, and nothing may leave on them.
-  // The start beats open a block with no job queued, which is taken whole.
+  // The start beats open a block with no job queued, which is taken whole. A release elsewhere in
+  // the low phase of clk gives the time to the first sample, 0.1 ns before the next rising edge.
   task automatic ctl_release(input logic [15:0] number, input logic [11:0] write_address,
                              input logic [31:0] write_data, input logic [11:0] read_address,
-                             input logic [31:0] read_expected);
+                             input logic [31:0] read_expected,
+                             input realtime first_sample = SampleDelay);
     int aw_edge = 0;
     int w_edge = 0;
     int ar_edge = 0;
@@ -152,7 +154,7 @@
     force m_axis_status_tready = 1'b1;
     rst_n = 1'b1;
     for (int edges = 1; edges <= 40; edges++) begin
-      #(SampleDelay);
+      #(edges == 1 ? first_sample : SampleDelay);
       misfits = {misfits, release_misfits(edges)};
       if (m_axis_bits_tvalid !== 1'b0 || m_axis_status_tvalid !== 1'b0) begin
         output_beats = {output_beats, $sformatf(" edge %0d: bits %b status %b", edges,
@@ -551,6 +553,102 @@
     read_expect(AddrPushCount, 32'd1, 32'hffff_ffff, "PUSH_COUNT after one push since reset");
     read_expect(AddrCntJobs, 32'd1, 32'hffff_ffff, "CNT_JOBS after one record since reset");
     ctl_irq_expect(7'h01, 7'h01, "after the record");
+  endtask
+
+  // A low pulse of rst_n that starts 0.3 ns into a phase of clk and ends before the next rising
+  // edge, so no rising edge sees rst_n low, then the first access as after any reset. After a
+  // pulse in the high phase the access is offered from the next falling edge.
+  localparam realtime CtlPulseDelay = 0.3ns;
+  localparam realtime CtlPulseLow = 0.6ns;
+  localparam realtime CtlPulseHigh = 0.9ns;
+
+  task automatic ctl_short_reset(input bit high_phase, input logic [15:0] number);
+    realtime width = CtlPulseLow;
+    string phase = "low";
+    if (high_phase) begin
+      width = CtlPulseHigh;
+      phase = "high";
+    end
+    @(negedge clk);
+    if (high_phase) @(posedge clk);
+    #(CtlPulseDelay) rst_n = 1'b0;
+    ctl_resets++;
+    $display("%0d: reset %0d, a pulse of %0.1f ns in the %s phase of clk", cycle, ctl_resets, width,
+             phase);
+    ctl_forget_traffic();
+    #(width) rst_n = 1'b1;
+    if (high_phase) begin
+      @(negedge clk);
+      ctl_release(number, AddrCtrl, 32'd1, AddrCtrl, 32'd1);
+    end else begin
+      ctl_release(number, AddrCtrl, 32'd1, AddrCtrl, 32'd1, SampleDelay - CtlPulseDelay - width);
+    end
+  endtask
+
+  // short pulses of rst_n after traffic, each followed by the first access, and a clean job
+  task automatic ctl_short_reset_test();
+    int j0 = 0;
+    int j3 = 3;
+    int headers_before;
+    if (job_count != 4) $fatal(1, "the short reset test needs a case of four jobs");
+
+    // reset at power-up
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    repeat (10) @(negedge clk);
+    ctl_release(16'(job_number[j3] - 7), AddrCtrl, 32'd1, AddrCtrl, 32'd1);
+    ctl_reset_values(32'd1);
+    ctl_quiet_checks = 1'b1;
+
+    // traffic: J0 decoded, its record raising irq, then J1 and J2 queued without their blocks
+    write_expect(AddrIrqEnable, 32'd1, 4'hf, RespOkay);
+    ctl_play_job();
+    ctl_send_blocks(j0, 1'b1, 1'b1);
+    ctl_wait_record(j0);
+    ctl_play_job();
+    ctl_play_job();
+    read_expect(AddrPushCount, 32'd3, 32'hffff_ffff, "PUSH_COUNT before the pulse");
+    read_expect(AddrCntJobs, 32'd1, 32'hffff_ffff, "CNT_JOBS before the pulse");
+    check(irq === 1'b1, "irq low before the pulse, after job 0's record");
+
+    // a pulse in the low phase, then J3 against the model
+    ctl_short_reset(1'b0, 16'(job_number[j3] - 5));
+    ctl_reset_values(32'd1);
+    headers_before = ctl_header_tag.size();
+    records_got = j3;
+    packet_last_job = -1;
+    packet_last_iterations = 0;
+    pushes = 0;
+`ifndef TB_TOP_NO_TAPS
+    u_taps.current = j3 - 1;
+`endif
+    write_expect(AddrIrqEnable, 32'd1, 4'hf, RespOkay);
+    ctl_play_job();
+    ctl_send_blocks(j3, 1'b1, 1'b1);
+    ctl_wait_record(j3);
+    for (int index = headers_before; index < ctl_header_tag.size(); index++) begin
+      check(ctl_header_tag[index] == job_tag[j3], $sformatf(
+            "packet of job tag %02x at cycle %0d, after the pulse that ended it",
+            ctl_header_tag[index],
+            ctl_header_cycle[index]
+            ));
+    end
+    check(job_packets_got[j3] == job_packets_expected[j3], $sformatf(
+          "job tag %02x after the pulse: %0d of %0d packets",
+          job_tag[j3],
+          job_packets_got[j3],
+          job_packets_expected[j3]
+          ));
+    read_expect(AddrPushCount, 32'd1, 32'hffff_ffff, "PUSH_COUNT after one push since the pulse");
+    read_expect(AddrCntJobs, 32'd1, 32'hffff_ffff, "CNT_JOBS after one record since the pulse");
+    ctl_irq_expect(7'h01, 7'h01, "after the record");
+
+    // a pulse in the high phase, with irq high and a counter and a register set
+    ctl_short_reset(1'b1, 16'(job_number[j3] - 4));
+    ctl_reset_values(32'd1);
+    repeat (QuietCycles) @(negedge clk);
+    check(records_got == j3 + 1, $sformatf("%0d records after the first pulse, expected one",
+                                          records_got - j3));
   endtask
 
   // register access types, push refusal, table write refusal and the interrupt
@@ -2785,6 +2883,7 @@
     ctl_index_blocks();
     case (ctl_test)
       "reset": ctl_reset_test();
+      "reset-short-pulse": ctl_short_reset_test();
       "registers": ctl_register_test();
       "parity": ctl_parity_test();
       "perm-rebuild": ctl_perm_rebuild_test();

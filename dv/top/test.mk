@@ -23,6 +23,7 @@ TOP_TESTS := eight-users:top_eight_users_cap1 \
 	queue-lap:top_queue_lap \
 	perm-banks:top_perm_banks \
 	reset-ports:top_reset_ports \
+	reset-short-pulse:top_reset_ports \
 	registers-irq:top_ctl_registers \
 	parity:top_parity \
 	qam-mixed:top_qam_mixed \
@@ -81,6 +82,7 @@ TOP_ARGS_queue-full-abort := +registers_with_blocks +hold_inputs +hold_status
 TOP_ARGS_queue-lap := +registers_with_blocks +hold_inputs +hold_status
 TOP_ARGS_perm-banks := +registers_with_blocks +max_cycles=2000000
 TOP_ARGS_reset-ports := +ctl_test=reset
+TOP_ARGS_reset-short-pulse := +ctl_test=reset-short-pulse
 TOP_ARGS_registers-irq := +ctl_test=registers
 TOP_ARGS_parity := +ctl_test=parity +max_cycles=2000000
 TOP_ARGS_perm-rebuild := +ctl_test=perm-rebuild +max_cycles=2000000 +status_target=70000
