@@ -131,8 +131,8 @@ with numpy and scipy.
 | stuck job (a handshake held by the testbench at the forward transform, a decoder lane, the inverse transform or the gather): processing watchdog expiry to retirement, no packet in flight | 16 cycles (the specification's bound) | 15 cycles | `make test-top-flush-forward-sim` (and `-decoder`, `-inverse`, `-gather`, `-abort`, `-push`) |
 | last input beat to status record of the 8-user, 8-iteration job received while a stuck job is flushed | 70,000 cycles | 66,334 to 66,474 cycles | `make test-top-flush-forward-sim` (and the other five flush tests) |
 | proofs of `formal/README.rst`: buffer ownership (slots, `R`, `Vbar`, `Y`, soft symbols, permutation banks), no job lost or duplicated through an abort or a failure while processed, one status per job, stream resynchronization, the completion bound | every task passes | 20 of 20 tasks pass (10 proofs) in 732 s, in the formal lane of a `.ci/run` beside the other lanes | `make formal` |
-| proof of the completion bound at reduced sizes (2 users, caps of 2), each step of a job within its bound when every engine meets its latency bound | the task passes | passes, unbounded (property-directed reachability), 242 s in `make formal-pfd_sch_bound-prove` beside one top-level test (91 to 323 s over three runs) | `make formal-pfd_sch_bound-prove` |
-| processing time of every job, begin to retirement without stall cycles (`m_axis_bits` held, or a permutation bank held), against the completion bound `T` of `doc/microarchitecture.rst` | within `T` (228,793 cycles for 4 antennas, 8 users, cap 8) | 66,274 cycles, the longest | `make test-top-target-eight-iterations-sim` |
+| proof of the completion bound at reduced sizes (2 users, caps of 2), each step of a job within its bound when every engine meets its latency bound | the task passes | passes, unbounded (property-directed reachability), 196 s in `make formal-pfd_sch_bound-prove` beside other runs (91 to 323 s over earlier runs) | `make formal-pfd_sch_bound-prove` |
+| processing time of every job, begin to retirement without stall cycles (`m_axis_bits` held, or a permutation bank held), against the completion bound `T` of `doc/microarchitecture.rst` | within `T` (228,805 cycles for 4 antennas, 8 users, cap 8) | 66,275 cycles, the longest | `make test-top-target-eight-iterations-sim` |
 | one-line faults of `dv/mutants/mutants.tsv`, 30 rows in all units | each killed by its test or proved equal, at most 2 waived | 28 killed or proved, 2 waived | `make mutants` |
 | synthesis at 3.0 ns, slow corner, with the fakeram macros | no negative slack | met by the layout estimate with 95 ps to spare (-367 ps before repair), 1,738,319 cells, 208,438 registers, 546,510 um2, 155 macros | `make synth` (run by `make gate-sim`) |
 | synthesized netlist in the simulator, one QPSK user on four antennas at iteration cap 1, compared bit for bit with the model | passes | passes, 53,237 cycles in 3.6 minutes on two threads, 3.8 GB | `make gate-sim` |
