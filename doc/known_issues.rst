@@ -17,25 +17,11 @@ Missed targets
   extrinsic value, against the 64 cycles the schedule allows per block (unit test ``dec-sim``).
   The 8-iteration and 5-iteration cycle targets are still met (see the README).
 - Timing. ``make synth`` meets 3.0 ns at the slow corner only by the synthesis tool's estimate of
-  the layout. ``make pnr`` has laid out ``pfd_ctl``, ``pfd_map``, ``pfd_ilv`` and ``pfd_ic``, each
-  with no negative slack at either corner (README). ``pfd_fft`` does not route yet, and
-  ``pfd_slv`` and ``pfd_dec`` have not been laid out, so their timing rests on the estimate.
-- Timing of the layout of ``pfd_sch`` (two runs of ``make pnr-sch``). The first missed hold on the
-  removal checks from ``rst_n`` (RS-1). With the local reset release the removal checks are met, but
-  hold misses by 423 ps at WC and 258 ps at BC, and setup by 81 ps at WC (total -523 ps), on paths
-  from the unit's input ports. The clock tree of this unit, with its 60 macros, reaches the flops
-  330 to 790 ps after the clock port, while the constraints let an input change 50 ps after the
-  ideal edge. The flow's hold repair stopped at its buffer limit after 22,697 buffers, and the
-  buffers that it put on inputs which also feed long paths took the setup slack. The worst hold
-  paths run from ``ctl_proc_timeout`` and ``ctl_rx_timeout`` to the watchdog limits
-  (``u_seq.u_watchdog`` and ``u_jobs.u_watchdog``), from ``ctl_job_desc`` to ``order_invalid_q``,
-  ``order_tail_q`` and ``sch_bind_prefix`` of ``pfd_sch_jobs``, from ``ic_y_data`` to
-  ``sch_inv_data`` and ``y_even_q`` of ``pfd_sch_ybuf``, and from ``dec_done_user`` and
-  ``ilv_gather_valid`` to the release and queue registers of ``pfd_sch_iter``. The worst setup paths
-  run from ``dec_done_user`` to ``sch_rel_send`` and ``continue_q`` of ``pfd_sch_iter``, from
-  ``ctl_job_valid`` and ``ctl_rx_timeout`` to ``sch_bind_prefix``, ``fail_q`` and ``fail_timeout_q``
-  of ``pfd_sch_jobs``, and from ``dec_done_valid`` to ``fail_code_q`` of ``pfd_sch_seq``. The fix
-  belongs in the RTL and has not been made.
+  the layout. ``make pnr`` has laid out ``pfd_ctl``, ``pfd_map``, ``pfd_ilv``, ``pfd_sch`` and
+  ``pfd_ic`` with the boundary budgets of ``syn/unit.sdc``, each with no negative slack at either
+  corner (README). ``pfd_fft`` does not route yet, and ``pfd_slv`` and ``pfd_dec`` have not been
+  laid out, so their timing rests on the estimate and on their share of the boundary budgets,
+  which only their synthesis has checked.
 - Routing of ``pfd_fft``. Two runs of ``make pnr-fft`` placed the unit whole (about 196,000 cells
   from synthesis and 244,000 after placement, with 16 fakeram_256x128 and 18 fakeregfile_128x64
   macros), but the router left 1,106 violations in the first run and 1,387 in the second, so no
@@ -82,6 +68,16 @@ Features not yet built
 Weaknesses
 ----------
 
+- The boundary budgets of ``syn/unit.sdc`` take the clock at the unit's local reset flop as the
+  time at which the flops of both units see the edge. The position of that flop in the unit's tree
+  is not controlled, and a unit whose tree differs from its neighbour's in the assembled block is
+  checked only by ``make pnr-assembled``, which times the paths between laid-out units and leaves
+  out the ports of ``pfd_top`` and the units without a layout.
+- ``top-reset-short-pulse`` applies its pulses while the ports are idle, because several testbench
+  models clear their state only when they sample ``rst_n`` low. A pulse between two edges in
+  mid-traffic is not tested, and the reset checkers do not judge the first edge after time zero.
+- The runt pulse that the registered ``irq`` removes cannot be seen in a zero-delay simulation, so
+  ``top-irq-timing`` checks the one-cycle delay of ``irq`` and not the absence of the pulse.
 - The gate-level test of the synthesized netlist (``make gate-sim``) runs one short case, with the
   checks at the ports and the comparison with the model only, because the bound checkers and the
   unit taps cannot reach into the flat netlist. It runs with zero delay, so it shows neither timing

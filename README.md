@@ -137,12 +137,12 @@ with numpy and scipy.
 | synthesis at 3.0 ns, slow corner, with the fakeram macros | no negative slack | met by the layout estimate with 95 ps to spare (-367 ps before repair), 1,738,319 cells, 208,438 registers, 546,510 um2, 155 macros | `make synth` (run by `make gate-sim`) |
 | synthesized netlist in the simulator, one QPSK user on four antennas at iteration cap 1, compared bit for bit with the model | passes | passes, 53,237 cycles in 3.6 minutes on two threads, 3.8 GB | `make gate-sim` |
 | synthesized netlist started from unknown values: control outputs known from the first rising edge in reset, ready outputs high after the fifth rising edge after the release | as specified | every control output known in every cycle, ready outputs high after the fifth edge, 12 seconds, 2.4 GB | `make gate-xstart` |
-| layout of `pfd_ctl`: worst setup slack WC / BC, worst hold slack WC / BC | no negative slack, every net routed, no DRC | 875 / 1,543 ps, 62.6 / 20.0 ps, 22,364 cells, 3,060 um2, 0 unrouted, 0 DRC | `make pnr-ctl` |
-| layout of `pfd_map` | same | 325 / 1,659 ps, 65.3 / 18.8 ps, 62,793 cells, 7,880 um2, 0 unrouted, 0 DRC | `make pnr-map` |
-| layout of `pfd_ilv` | same | 283 / 1,168 ps, 21.4 / 13.7 ps, 83,045 cells, 48 macros, 118,269 um2, 0 unrouted, 0 DRC | `make pnr-ilv` |
-| layout of `pfd_ic` | same | 157 / 1,506 ps, 64.3 / 16.6 ps, 197,464 cells, 3 macros, 24,501 um2, 0 unrouted, 0 DRC | `make pnr-ic` |
-| layout of `pfd_sch` | same | missed: -80.7 / 1,125 ps (WC total -523 ps), -422.7 / -258.0 ps on paths from input ports, 136,583 cells, 60 macros, 178,985 um2, 0 unrouted, 0 DRC | `make pnr-sch` |
-| routed netlist of each unit above against its RTL | proved | proved without the control rule (`tools/README.rst`): `pfd_ctl` in 14 s, `pfd_map` 281 s, `pfd_ilv` 16 s, `pfd_sch` 44 s, `pfd_ic` 320 s | `make pnr-equiv-<unit>` |
+| layout of `pfd_ctl` with the boundary budgets of `syn/unit.sdc`: worst setup slack WC / BC, worst hold slack WC / BC | no negative slack, every net routed, no DRC | 190.9 / 303.9 ps, 121.1 / 46.5 ps, 29,920 cells, 3,683 um2, 0 unrouted, 0 DRC | `make pnr-ctl` |
+| layout of `pfd_map` | same | 230.0 / 1,101 ps, 115.9 / 46.3 ps, 66,142 cells, 8,190 um2, 0 unrouted, 0 DRC | `make pnr-map` |
+| layout of `pfd_ilv` | same | 124.5 / 237.9 ps, 57.6 / 30.5 ps, 85,470 cells, 48 macros, 117,806 um2, 0 unrouted, 0 DRC | `make pnr-ilv` |
+| layout of `pfd_ic` | same | 89.5 / 900.4 ps, 113.0 / 44.1 ps, 186,135 cells, 3 macros, 22,901 um2, 0 unrouted, 0 DRC | `make pnr-ic` |
+| layout of `pfd_sch` | same | 63.6 / 176.1 ps, 51.9 / 32.7 ps, 92,413 cells, 60 macros, 176,219 um2, 0 unrouted, 0 DRC | `make pnr-sch` |
+| routed netlist of each unit above against its RTL | proved | proved without the control rule (`tools/README.rst`): `pfd_ctl` in 11 s, `pfd_map` 61 s, `pfd_ilv` 19 s, `pfd_sch` 31 s, `pfd_ic` 273 s | `make pnr-equiv-<unit>` |
 | cover points of `dv/test_plan.rst` | every point hit | 101 of 101 hit | `make coverage` |
 | Verilator build of `tb_top` with 4 jobs, without / with coverage | none set | 150 s / 291 s at a load average of 1 to 2 / 8 to 2 (553 s without coverage at 2 to 1 before the main thread was compiled at `-O0`) | `make top-verilator-build` (`COVERAGE=1`) |
 
@@ -150,11 +150,11 @@ The QPSK BER figures count Eb per payload bit and receive antenna over 200 to 40
 (`dv/ber/README.rst`). The block is far past the size of one layout run, so `make pnr` lays it out
 unit by unit from one configuration and one set of constraints (`syn/README.rst`). The synthesis
 figures come from the gate-level lane of a `.ci/run` on the RTL as committed here, and the
-gate-level tests run in every CI run. The five units in the table were laid out whole on the design
-with the local reset release, `pfd_ilv` again after the last changes to its permutation builder,
-and `pfd_sch` misses setup and hold on paths from its input ports (`doc/known_issues.rst`).
-`pfd_fft` was placed whole twice but does not route, and `pfd_slv` and `pfd_dec` have not been
-laid out. The synthesis, layout and simulation tools are described in `tools/README.rst`.
+gate-level tests run in every CI run. The five units in the table were laid out whole on the RTL as
+committed here, one after the other with four threads each. Their constraints give each boundary
+between two units a budget that sums to the cycle with the other side, referenced to the clock at
+the unit's flops (`syn/README.rst`). `pfd_fft` was placed whole twice but does not route, and
+`pfd_slv` and `pfd_dec` have not been laid out. The synthesis, layout and simulation tools are described in `tools/README.rst`.
 
 Line and branch coverage over the Verilator runs of every unit and top-level test, with the
 generated constant tables excluded (`dv/coverage_waivers.txt`), target 90% of each in every unit,
