@@ -363,8 +363,8 @@ the job ahead of it have ended, so TIMEOUT must exceed the block period.
 
 A job whose reception an abort or the input watchdog stops retires (``c_retire`` of status word 3)
 no later than 10 cycles after the expiry or after the cycle in which ``s_axi_bvalid`` rises for the
-ABORT write, or 3 cycles after the retirement of the job ahead of it in push order, whichever is
-later.
+ABORT write, or 3 cycles after the retirement of the last job taken for binding before it (INVALID
+jobs included), whichever is later.
 
 The processing watchdog runs while WATCHDOG is not zero and a job is processed, and it goes on
 running after the job has failed by an abort or a parity error. Its counter restarts when the
@@ -450,7 +450,7 @@ IRQ_ENABLE 0, PIVOT_FLOOR 64, every permutation bank invalid, and the trellis ta
 Every other register resets to zero.
 
 A low pulse of ``rst_n`` of any length, also one that ends between two rising edges of ``clk``,
-resets the block.
+resets the block, provided that it meets the minimum pulse width of the library's reset flops.
 
 The block has one clock and one reset, so no part of it is reset alone.
 

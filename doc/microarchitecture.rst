@@ -143,10 +143,13 @@ retirement                                  ``head_finish``                     
 
 Records leave in take order, so the INVALID jobs taken ahead of a finished job retire before it, one
 per cycle. ``N`` is the number of them that have not retired (``sch_retire_valid``) by the end of
-the cycle after ``head_finish``. At most 16 taken jobs wait for retirement, the job and the bound job
-ahead of it among them. The job begins no earlier than the cycle after the retirement of that bound
-job, and two of the INVALID jobs between them have retired by the end of the cycle after the begin,
-so ``N`` is at most 12.
+the cycle after ``head_finish``. At most 16 taken jobs wait for retirement, because pfd_ctl frees a
+queue entry only when its record leaves. When the bound job ahead of the job is among them, the job
+begins no earlier than the cycle after that job's retirement, and two of the INVALID jobs between
+them have retired by the end of the cycle after the begin. When it is not, the job was taken after
+that retirement and the INVALID jobs ahead of it have been retiring one per cycle since. ``N`` is at
+most 12, which the proof of ``pfd_sch_fail`` shows on the RTL of ``pfd_sch_jobs`` and
+``pfd_sch_seq``.
 
 At most ``A + 2`` forward starts precede the first pass, because up to two gathers of the previous
 job may still wait for the forward engine. At most ``U`` gathers start after the last decision of an
