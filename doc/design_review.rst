@@ -8,7 +8,8 @@ specification added AW-1 to AW-11, a review of the flush after a processing watc
 added FL-1 to FL-11, and a review of the commit interlock of the permutation banks added PI-1.
 RS-1 comes from a layout of ``pfd_sch`` rather than from a review, and a review of the local reset
 release and the commit interlock added RV-1 to RV-3. EQ-1 comes from the routed-netlist checks and VB-1 from the
-measurement of the Verilator build. Each row gives the failing case, its severity,
+measurement of the Verilator build. A review of the budgets of the unit boundaries, the completion
+bound with INVALID jobs ahead and the changed interface pages added UB-1 to UB-5. Each row gives the failing case, its severity,
 the fix now in the specification, and the test or run that covers it.
 A test named as planned has not been written yet.
 
@@ -143,7 +144,7 @@ FL-6    medium   A parity error in a bank read during a flush   The specificatio
                  is masked from IRQ_STATUS bit 3.               during a flush are not reported, while a
                                                                 damaged bank direction is still rebuilt.
 FL-7    medium   An aborted job that is stuck never meets the   The abort bound adds the watchdog's recovery, top-flush-abort-sim,
-                 12,000-cycle abort bound, and with WATCHDOG at WATCHDOG plus 16 cycles after the last  top-flush-stuck-abort-sim
+                 12,000-cycle abort bound, and with WATCHDOG at WATCHDOG plus 16 cycles after the last        top-flush-stuck-abort-sim
                  zero never retires.                            progress, and states that a zero WATCHDOG
                                                                 recovers nothing.
 FL-8    low      Several registered copies of sch_flush per     The rule allows replicated copies and queues  fft-sim, slv-sim,
@@ -203,4 +204,30 @@ VB-1    medium   The test lane of CI waited about 28 minutes    The file of the 
                  one compiler process took 903 s on at -Os,     build. The coverage build serves CI's
                  and the coverage build did not finish within   Verilator runs.
                  an hour, so coverage was no CI step.
+UB-1    high     The reference flop of the unit constraints     The timing of the assembled block models a    make pnr-assembled
+                 sees the clock at 145 ps in pfd_ctl and 675 ps balanced top-level tree: each routed unit's
+                 in pfd_ilv (WC). With every unit's tree        clock port is delayed so that its reference
+                 started at the same time, an ilv output that   flop sees the edge with the latest one, and
+                 leaves at 675 + 1,400 ps reaches pfd_ctl 530   the report prints each unit's reference
+                 ps after its budget, and at BC a ctl output    latency. The units rely on that balance, as
+                 reaches ilv flops 215 ps inside their hold     the unit constraints state.
+                 window.
+UB-2    medium   The assembled timing reads only the units'     Not fixed. Listed in the known issues, with   not covered
+                 parasitics, so a net between two units has no  the slack that the assembled timing leaves
+                 delay, and each crossing is up to 100 ps       against the 100 ps budget.
+                 optimistic against the wire budget.
+UB-3    medium   m_axis_bits_tready passes through pfd_dec to   Not fixed. Ports of pfd_top are left out of   not covered
+                 dec_bits_beat and into pfd_sch flops. Each     the assembled timing, and pfd_dec has no
+                 layout times only its half, so a late dec tree layout. Listed in the known issues.
+                 is not seen.
+UB-4    medium   X and J are pushed but not taken, X is         The bound counts from the retirement of the   top-abort-sim (bound met
+                 aborted, J is taken and aborted at cycle c. J  last job taken for binding before the job.    by every stopped job)
+                 retires after the three jobs ahead, more than
+                 100,000 cycles after c, against a bound of c +
+                 10 that counted from the job ahead in push
+                 order, which has no retirement.
+UB-5    low      A 20 ps low pulse on rst_n is below the        The Reset section requires the pulse to meet  top-reset-short-pulse-sim
+                 minimum pulse width of the reset flops (35 to  the flops' minimum pulse width.
+                 321 ps at the slow corner), so it is not
+                 guaranteed to reset the block.
 ======= ======== ============================================== ============================================= =========================
