@@ -522,30 +522,7 @@
     trellis_reset_table();
 
     // a clean job
-    records_got = j3;
-    packet_last_job = -1;
-    packet_last_iterations = 0;
-    pushes = 0;
-`ifndef TB_TOP_NO_TAPS
-    u_taps.current = j3 - 1;
-`endif
-    write_expect(AddrIrqEnable, 32'd1, 4'hf, RespOkay);
-    ctl_play_job();
-    ctl_send_blocks(j3, 1'b1, 1'b1);
-    ctl_wait_record(j3);
-    for (int index = headers_before; index < ctl_header_tag.size(); index++) begin
-      check(ctl_header_tag[index] == job_tag[j3], $sformatf(
-            "packet of job tag %02x at cycle %0d, after the reset that ended it",
-            ctl_header_tag[index],
-            ctl_header_cycle[index]
-            ));
-    end
-    check(job_packets_got[j3] == job_packets_expected[j3], $sformatf(
-          "job tag %02x after reset: %0d of %0d packets",
-          job_tag[j3],
-          job_packets_got[j3],
-          job_packets_expected[j3]
-          ));
+    ctl_clean_job_after(j3, headers_before, "the reset");
     repeat (QuietCycles) @(negedge clk);
     check(records_got == j3 + 1, $sformatf("%0d records after the reset, expected one",
                                           records_got - j3));
@@ -615,30 +592,7 @@
     ctl_short_reset(1'b0, 16'(job_number[j3] - 5));
     ctl_reset_values(32'd1);
     headers_before = ctl_header_tag.size();
-    records_got = j3;
-    packet_last_job = -1;
-    packet_last_iterations = 0;
-    pushes = 0;
-`ifndef TB_TOP_NO_TAPS
-    u_taps.current = j3 - 1;
-`endif
-    write_expect(AddrIrqEnable, 32'd1, 4'hf, RespOkay);
-    ctl_play_job();
-    ctl_send_blocks(j3, 1'b1, 1'b1);
-    ctl_wait_record(j3);
-    for (int index = headers_before; index < ctl_header_tag.size(); index++) begin
-      check(ctl_header_tag[index] == job_tag[j3], $sformatf(
-            "packet of job tag %02x at cycle %0d, after the pulse that ended it",
-            ctl_header_tag[index],
-            ctl_header_cycle[index]
-            ));
-    end
-    check(job_packets_got[j3] == job_packets_expected[j3], $sformatf(
-          "job tag %02x after the pulse: %0d of %0d packets",
-          job_tag[j3],
-          job_packets_got[j3],
-          job_packets_expected[j3]
-          ));
+    ctl_clean_job_after(j3, headers_before, "the pulse");
     read_expect(AddrPushCount, 32'd1, 32'hffff_ffff, "PUSH_COUNT after one push since the pulse");
     read_expect(AddrCntJobs, 32'd1, 32'hffff_ffff, "CNT_JOBS after one record since the pulse");
     ctl_irq_expect(7'h01, 7'h01, "after the record");
@@ -649,6 +603,37 @@
     repeat (QuietCycles) @(negedge clk);
     check(records_got == j3 + 1, $sformatf("%0d records after the first pulse, expected one",
                                           records_got - j3));
+  endtask
+
+  // one job played alone after a reset, with no packet of any other job seen since then
+  task automatic ctl_clean_job_after(input int job, input int headers_before,
+                                     input string event_name);
+    records_got = job;
+    packet_last_job = -1;
+    packet_last_iterations = 0;
+    pushes = 0;
+`ifndef TB_TOP_NO_TAPS
+    u_taps.current = job - 1;
+`endif
+    write_expect(AddrIrqEnable, 32'd1, 4'hf, RespOkay);
+    ctl_play_job();
+    ctl_send_blocks(job, 1'b1, 1'b1);
+    ctl_wait_record(job);
+    for (int index = headers_before; index < ctl_header_tag.size(); index++) begin
+      check(ctl_header_tag[index] == job_tag[job], $sformatf(
+            "packet of job tag %02x at cycle %0d, after %s that ended it",
+            ctl_header_tag[index],
+            ctl_header_cycle[index],
+            event_name
+            ));
+    end
+    check(job_packets_got[job] == job_packets_expected[job], $sformatf(
+          "job tag %02x after %s: %0d of %0d packets",
+          job_tag[job],
+          event_name,
+          job_packets_got[job],
+          job_packets_expected[job]
+          ));
   endtask
 
   // register access types, push refusal, table write refusal and the interrupt
