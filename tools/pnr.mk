@@ -38,10 +38,11 @@ $(addprefix pnr-equiv-,$(UNITS)): pnr-equiv-%:
 	@tools/pnr_equiv.sh $(PNR_DIR) $*
 
 # the assembled block at both corners: glue synthesized with the units as black boxes, routed units
-# with their parasitics, and the synthesized netlist of a unit that has not been laid out
+# with their parasitics, and the ports alone of a unit that has not been laid out
 ASSEMBLED_DIR := $(PNR_DIR)/assembled
 ASSEMBLED_INSTANCES := ctl fft slv ic map ilv dec sch
 ASSEMBLED_INSERTION ?= 500
+ASSEMBLED_CORNERS ?= WC BC
 pnr_result = $(PNR_DIR)/$(1)/results/asap7/pfd_$(1)/base/6_final.$(2)
 
 .PHONY: pnr-assembled
@@ -55,21 +56,23 @@ pnr-assembled:
 				SYNTH_SDC=syn/unit.sdc SYNTH_DIR=$(PNR_DIR)/$$unit/synth NPROC=$(NUM_CORES) || exit 1; \
 		fi; \
 	done
-	@routed=""; synthesized=""; \
+	@routed=""; boxes=""; \
 	for unit in $(ASSEMBLED_INSTANCES); do \
 		if [ -f $(call pnr_result,$$unit,spef) ] && [ -f $(call pnr_result,$$unit,v) ]; then \
 			routed="$$routed u_$$unit $(CURDIR)/$(call pnr_result,$$unit,v) $(CURDIR)/$(call pnr_result,$$unit,spef)"; \
 		else \
-			synthesized="$$synthesized u_$$unit $(CURDIR)/$(PNR_DIR)/$$unit/synth/pfd_$$unit.v"; \
+			awk '/^  wire /{ exit } { print } END { print "endmodule" }' $(PNR_DIR)/$$unit/synth/pfd_$$unit.v \
+				> $(ASSEMBLED_DIR)/pfd_$$unit.ports.v; \
+			boxes="$$boxes u_$$unit $(CURDIR)/$(ASSEMBLED_DIR)/pfd_$$unit.ports.v"; \
 		fi; \
 	done; \
 	status=0; \
-	for corner in WC BC; do \
+	for corner in $(ASSEMBLED_CORNERS); do \
 		libs=$$(PNR_MACROS="$(MACRO_NAMES)" $(MAKE) -s -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 			PNR_TOP=pfd_top PNR_NETLIST=none PNR_SDC=none print-$${corner}_LIB_FILES | sed 's/^[A-Z_]*: *//'); \
 		echo "assembled block at $$corner: laid out:$$(echo $$routed | tr ' ' '\n' | grep '^u_' | tr '\n' ' ')"; \
 		ASSEMBLED_LIBS="$$libs" ASSEMBLED_GLUE=$(ASSEMBLED_DIR)/glue/pfd_top.v ASSEMBLED_ROUTED="$$routed" \
-		ASSEMBLED_SYNTHESIZED="$$synthesized" ASSEMBLED_SDC=syn/pfd_top.sdc ASSEMBLED_INSERTION=$(ASSEMBLED_INSERTION) \
+		ASSEMBLED_BOXES="$$boxes" ASSEMBLED_SDC=syn/pfd_top.sdc ASSEMBLED_INSERTION=$(ASSEMBLED_INSERTION) \
 			timeout 3600 sta -no_init -exit syn/assembled.tcl > $(ASSEMBLED_DIR)/$$corner.log 2>&1 || status=1; \
 		grep -E '^check |^Error' $(ASSEMBLED_DIR)/$$corner.log | sed "s/^/$$corner /" || status=1; \
 		grep -q '^check hold_wns' $(ASSEMBLED_DIR)/$$corner.log || status=1; \
