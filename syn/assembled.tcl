@@ -1,6 +1,6 @@
 # timing of the assembled block at one corner: the glue of pfd_top with each unit's routed netlist
-# and parasitics where it has been laid out, and its synthesized netlist elsewhere
-# environment: ASSEMBLED_LIBS, ASSEMBLED_GLUE, ASSEMBLED_ROUTED and ASSEMBLED_SYNTHESIZED
+# and parasitics where it has been laid out, and the unit's ports alone elsewhere
+# environment: ASSEMBLED_LIBS, ASSEMBLED_GLUE, ASSEMBLED_ROUTED and ASSEMBLED_BOXES
 # ("instance netlist [spef]" triples and pairs), ASSEMBLED_SDC, ASSEMBLED_INSERTION
 
 foreach lib $::env(ASSEMBLED_LIBS) {
@@ -10,7 +10,7 @@ read_verilog $::env(ASSEMBLED_GLUE)
 foreach {instance netlist spef} $::env(ASSEMBLED_ROUTED) {
   read_verilog $netlist
 }
-foreach {instance netlist} $::env(ASSEMBLED_SYNTHESIZED) {
+foreach {instance netlist} $::env(ASSEMBLED_BOXES) {
   read_verilog $netlist
 }
 link_design pfd_top
@@ -19,20 +19,40 @@ foreach {instance netlist spef} $::env(ASSEMBLED_ROUTED) {
 }
 read_sdc $::env(ASSEMBLED_SDC)
 
-# the routed units carry their own clock trees; the flops of the glue and of a unit without a tree
-# see an ideal clock at the expected insertion delay, where the unit constraints put them
+# a balanced top-level tree is modelled: each routed unit's clock port is delayed so that its local
+# reset flop, the reference of the unit constraints, sees the edge when that of the latest routed
+# unit does, and the flops of the glue see an ideal clock then
 set_propagated_clock [get_clocks clk]
 set period [get_property [get_clocks clk] period]
+proc reference_latency {instance} {
+  set paths [find_timing_paths -to [get_pins $instance/u_rst_local.stage1_q*/RESETN] -path_delay max]
+  return [[lindex $paths 0] target_clk_delay]
+}
+set latency {}
+set target 0
+foreach {instance netlist spef} $::env(ASSEMBLED_ROUTED) {
+  dict set latency $instance [reference_latency $instance]
+  set target [expr {max($target, [dict get $latency $instance])}]
+}
+if {[dict size $latency] == 0} {
+  set target [expr {$::env(ASSEMBLED_INSERTION) * 1e-12}]
+}
+foreach {instance netlist spef} $::env(ASSEMBLED_ROUTED) {
+  set offset [expr {$target - [dict get $latency $instance]}]
+  puts "check reference_latency $instance [sta::format_time [dict get $latency $instance] 1]"
+  foreach pin [get_pins -of_objects [get_nets $instance/clk]] {
+    if {[llength [split [get_full_name $pin] /]] > 2} {
+      set_assigned_delay -net -from [get_ports clk] -to $pin [sta::format_time $offset 3]
+    }
+  }
+}
 proc ideal_clock {name pins} {
   create_clock -name $name -period $::period $pins
-  set_clock_latency $::env(ASSEMBLED_INSERTION) [get_clocks $name]
+  set_clock_latency [sta::format_time $::target 3] [get_clocks $name]
   set_clock_uncertainty -setup 100 [get_clocks $name]
   set_clock_uncertainty -hold 20 [get_clocks $name]
 }
 ideal_clock clk_glue [get_pins */CLK]
-foreach {instance netlist} $::env(ASSEMBLED_SYNTHESIZED) {
-  ideal_clock clk_[string map {u_ {}} $instance] [get_pins $instance/clk]
-}
 
 # registers of the glue and of the routed units, so that every path between them is timed on
 # netlists and parasitics that the layouts produced
@@ -40,24 +60,19 @@ set routed {}
 foreach {instance netlist spef} $::env(ASSEMBLED_ROUTED) {
   lappend routed $instance
 }
-set launch_pins {}
-set capture_pins {}
-foreach pin [all_registers -clock_pins] {
-  set name [get_full_name $pin]
-  set slash [string first / $name]
-  set owner [string range $name 0 [expr {$slash - 1}]]
-  if {[string first / $name [expr {$slash + 1}]] < 0 || $owner in $routed} {
-    lappend launch_pins $pin
+proc laid_out {pins routed} {
+  set kept {}
+  foreach pin $pins {
+    set name [get_full_name $pin]
+    set slash [string first / $name]
+    if {[string first / $name [expr {$slash + 1}]] < 0 || [string range $name 0 [expr {$slash - 1}]] in $routed} {
+      lappend kept $pin
+    }
   }
+  return $kept
 }
-foreach pin [all_registers -data_pins] {
-  set name [get_full_name $pin]
-  set slash [string first / $name]
-  set owner [string range $name 0 [expr {$slash - 1}]]
-  if {[string first / $name [expr {$slash + 1}]] < 0 || $owner in $routed} {
-    lappend capture_pins $pin
-  }
-}
+set launch_pins [laid_out [all_registers -clock_pins] $routed]
+set capture_pins [laid_out [all_registers -data_pins] $routed]
 set boundary_pins {}
 foreach instance $routed {
   set boundary_pins [concat $boundary_pins [get_pins $instance/*]]
