@@ -47,17 +47,11 @@ Missed targets
   the start from unknown values rests on the four-state simulator, which runs every test, and on
   ``make gate-xstart``.
 
-- CI time. A run of ``.ci/run`` on a clean clone took about 68 minutes on the 8-core development
-  machine, against an aim of 60, before the Verilator tests were built with coverage, its test lane
-  waiting about 28 minutes for the single Verilator build of ``tb_top``. With the testbench's main
-  thread compiled at ``-O0``, that build took 150 s against 553 s for the old one, both on the
-  otherwise idle machine (``make top-verilator-build``), and the coverage build that CI now uses
-  took 291 s (``make top-verilator-build COVERAGE=1``). The last run of ``.ci/run`` on a clean clone
-  took 26 minutes, but its Verilator tests stopped at their first clock edge (the start from random
-  values above), so it does not give the time of a full run. Its lint, elaboration, gate-level,
-  mutant and proof lanes took 305, 4, 531, 480 and 732 s. After the change to a start from zeros,
-  ``make coverage`` ran the 73 Verilator tests with coverage and the report in 1,236 s on six slots,
-  and all passed. The time of a whole run that passes has not been measured.
+- CI time. The last run of ``.ci/run`` on a clean clone took its lint, elaboration, gate-level,
+  mutant and proof lanes 317, 4, 777, 611 and 1,233 s, while the layouts and the timing of the
+  assembled block ran beside it. Its test lane had passed 107 of its 157 tests, none failing, after
+  50 minutes, when the run was stopped, so the time of a whole run that passes on an idle machine
+  has not been measured. The aim is 30 minutes.
 
 Features not yet built
 ----------------------
@@ -69,10 +63,13 @@ Weaknesses
 ----------
 
 - The boundary budgets of ``syn/unit.sdc`` take the clock at the unit's local reset flop as the
-  time at which the flops of both units see the edge. The position of that flop in the unit's tree
-  is not controlled, and a unit whose tree differs from its neighbour's in the assembled block is
-  checked only by ``make pnr-assembled``, which times the paths between laid-out units and leaves
-  out the ports of ``pfd_top`` and the units without a layout.
+  time at which the flops of both units see the edge, so the assembled block needs a top-level
+  clock tree that delivers the edge to those flops of every unit at the same time (UB-1). No such
+  tree has been built. ``make pnr-assembled`` models it by delaying each laid-out unit's clock port,
+  times the paths between laid-out units only, and gives the nets between units no delay, so it
+  does not use the 100 ps wire budget of each crossing (UB-2). Paths from a port of ``pfd_top``
+  through two units, such as ``m_axis_bits_tready`` through ``pfd_dec`` into ``pfd_sch``, are
+  timed by neither unit's layout end to end (UB-3).
 - ``top-reset-short-pulse`` applies its pulses while the ports are idle, because several testbench
   models clear their state only when they sample ``rst_n`` low. A pulse between two edges in
   mid-traffic is not tested, and the reset checkers do not judge the first edge after time zero.

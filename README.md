@@ -130,11 +130,11 @@ with numpy and scipy.
 | last input beat to status record of an 8-user, 8-iteration job after an abort of every job | 70,000 cycles | 66,336 cycles | `make test-top-abort-sim` |
 | stuck job (a handshake held by the testbench at the forward transform, a decoder lane, the inverse transform or the gather): processing watchdog expiry to retirement, no packet in flight | 16 cycles (the specification's bound) | 15 cycles | `make test-top-flush-forward-sim` (and `-decoder`, `-inverse`, `-gather`, `-abort`, `-push`) |
 | last input beat to status record of the 8-user, 8-iteration job received while a stuck job is flushed | 70,000 cycles | 66,334 to 66,474 cycles | `make test-top-flush-forward-sim` (and the other five flush tests) |
-| proofs of `formal/README.rst`: buffer ownership (slots, `R`, `Vbar`, `Y`, soft symbols, permutation banks), no job lost or duplicated through an abort or a failure while processed, one status per job, stream resynchronization, the completion bound | every task passes | 20 of 20 tasks pass (10 proofs) in 732 s, in the formal lane of a `.ci/run` beside the other lanes | `make formal` |
+| proofs of `formal/README.rst`: buffer ownership (slots, `R`, `Vbar`, `Y`, soft symbols, permutation banks), no job lost or duplicated through an abort or a failure while processed, one status per job, stream resynchronization, the completion bound | every task passes | 20 of 20 tasks pass (10 proofs) in 1,233 s, in the formal lane of a `.ci/run` beside the other lanes | `make formal` |
 | proof of the completion bound at reduced sizes (2 users, caps of 2), each step of a job within its bound when every engine meets its latency bound | the task passes | passes, unbounded (property-directed reachability), 196 s in `make formal-pfd_sch_bound-prove` beside other runs (91 to 323 s over earlier runs) | `make formal-pfd_sch_bound-prove` |
 | processing time of every job, begin to retirement without stall cycles (`m_axis_bits` held, or a permutation bank held), against the completion bound `T` of `doc/microarchitecture.rst` | within `T` (228,805 cycles for 4 antennas, 8 users, cap 8) | 66,275 cycles, the longest | `make test-top-target-eight-iterations-sim` |
 | one-line faults of `dv/mutants/mutants.tsv`, 30 rows in all units | each killed by its test or proved equal, at most 2 waived | 28 killed or proved, 2 waived | `make mutants` |
-| synthesis at 3.0 ns, slow corner, with the fakeram macros | no negative slack | met by the layout estimate with 95 ps to spare (-367 ps before repair), 1,738,319 cells, 208,438 registers, 546,510 um2, 155 macros | `make synth` (run by `make gate-sim`) |
+| synthesis at 3.0 ns, slow corner, with the fakeram macros | no negative slack | met by the layout estimate with 72 ps to spare (-360 ps before repair), 1,737,308 cells, 208,439 registers, 546,490 um2, 155 macros | `make synth` (run by `make gate-sim`) |
 | synthesized netlist in the simulator, one QPSK user on four antennas at iteration cap 1, compared bit for bit with the model | passes | passes, 53,237 cycles in 3.6 minutes on two threads, 3.8 GB | `make gate-sim` |
 | synthesized netlist started from unknown values: control outputs known from the first rising edge in reset, ready outputs high after the fifth rising edge after the release | as specified | every control output known in every cycle, ready outputs high after the fifth edge, 12 seconds, 2.4 GB | `make gate-xstart` |
 | layout of `pfd_ctl` with the boundary budgets of `syn/unit.sdc`: worst setup slack WC / BC, worst hold slack WC / BC | no negative slack, every net routed, no DRC | 190.9 / 303.9 ps, 121.1 / 46.5 ps, 29,920 cells, 3,683 um2, 0 unrouted, 0 DRC | `make pnr-ctl` |
@@ -142,6 +142,7 @@ with numpy and scipy.
 | layout of `pfd_ilv` | same | 124.5 / 237.9 ps, 57.6 / 30.5 ps, 85,470 cells, 48 macros, 117,806 um2, 0 unrouted, 0 DRC | `make pnr-ilv` |
 | layout of `pfd_ic` | same | 89.5 / 900.4 ps, 113.0 / 44.1 ps, 186,135 cells, 3 macros, 22,901 um2, 0 unrouted, 0 DRC | `make pnr-ic` |
 | layout of `pfd_sch` | same | 63.6 / 176.1 ps, 51.9 / 32.7 ps, 92,413 cells, 60 macros, 176,219 um2, 0 unrouted, 0 DRC | `make pnr-sch` |
+| assembled block: paths between registers of the five laid-out units and the glue that cross a unit boundary, with a modelled balanced clock tree (reference flops at 120 to 664 ps at WC, 72 to 372 ps at BC) | no negative setup or hold slack at WC and BC | met: 0 setup and 0 hold violations at WC and at BC | `make pnr-assembled` |
 | routed netlist of each unit above against its RTL | proved | proved without the control rule (`tools/README.rst`): `pfd_ctl` in 11 s, `pfd_map` 61 s, `pfd_ilv` 19 s, `pfd_sch` 31 s, `pfd_ic` 273 s | `make pnr-equiv-<unit>` |
 | cover points of `dv/test_plan.rst` | every point hit | 101 of 101 hit | `make coverage` |
 | Verilator build of `tb_top` with 4 jobs, without / with coverage | none set | 150 s / 291 s at a load average of 1 to 2 / 8 to 2 (553 s without coverage at 2 to 1 before the main thread was compiled at `-O0`) | `make top-verilator-build` (`COVERAGE=1`) |
