@@ -49,8 +49,8 @@ Missed targets
 
 - CI time. The last run of ``.ci/run`` on a clean clone took its lint, elaboration, gate-level,
   mutant and proof lanes 317, 4, 777, 611 and 1,233 s, while the layouts and the timing of the
-  assembled block ran beside it. Its test lane had passed 107 of its 157 tests, none failing, after
-  50 minutes, when the run was stopped, so the time of a whole run that passes on an idle machine
+  assembled block ran beside it. Its test lane had passed 129 of its 157 tests, none failing, after
+  57 minutes, when the run was stopped, so the time of a whole run that passes on an idle machine
   has not been measured. The aim is 30 minutes.
 
 Features not yet built
