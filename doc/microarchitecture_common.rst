@@ -126,11 +126,12 @@ perr        out  1                     parity error, with the read data
 =========== ==== ===================== ================================================
 
 Up to 4,096 stored bits are flops. A larger array is tiled from one fakeregfile shape (1R1W) by the
-same cost rule: ``fakeregfile_128x64`` (cost 865), ``fakeregfile_64x64`` (796) and
-``fakeregfile_32x46`` (610), in that order. A tiling may have at most 8 rows, so a two-port array
-above 4,096 bits holds at most 1,024 words. A deeper one fails elaboration in every tool with a
-missing module named ``pfd_ram_tp_over_1024_words_above_4096_bits``, and its owner builds it from
-one-port banks instead.
+same cost rule: ``fakeregfile_64x64`` (cost 796) and ``fakeregfile_32x46`` (610), in that order.
+A tiling may have at most 8 rows, so a two-port array above 4,096 bits holds at most 512 words. A
+deeper one fails elaboration in every tool with a missing module named
+``pfd_ram_tp_over_512_words_above_4096_bits``, and its owner builds it from one-port banks instead.
+``fakeregfile_128x64`` is not used, because the router cannot reach its pins without shorts: their
+ends stop 0.024 um short of the macro's own M4 supply straps.
 
 Stored bits in simulation
 -------------------------

@@ -13,6 +13,5 @@ rtl/common/macros/fakeram_32x46.v
 rtl/common/macros/fakeram_512x8.v
 rtl/common/macros/fakeram_64x20.v
 rtl/common/macros/fakeram_64x22.v
-rtl/common/macros/fakeregfile_128x64.v
 rtl/common/macros/fakeregfile_32x46.v
 rtl/common/macros/fakeregfile_64x64.v

@@ -121,6 +121,5 @@ bind fakeram_32x46 pfd_ram_flip_macro #(.DEPTH(32), .WORD(46)) u_flip (.clk(clk)
 bind fakeram_512x8 pfd_ram_flip_macro #(.DEPTH(512), .WORD(8)) u_flip (.clk(clk), .read(ce_in && !we_in), .addr(addr_in));
 bind fakeram_64x20 pfd_ram_flip_macro #(.DEPTH(64), .WORD(20)) u_flip (.clk(clk), .read(ce_in && !we_in), .addr(addr_in));
 bind fakeram_64x22 pfd_ram_flip_macro #(.DEPTH(64), .WORD(22)) u_flip (.clk(clk), .read(ce_in && !we_in), .addr(addr_in));
-bind fakeregfile_128x64 pfd_ram_flip_macro #(.DEPTH(128), .WORD(64)) u_flip (.clk(rclk), .read(ren_in), .addr(raddr_in));
 bind fakeregfile_32x46 pfd_ram_flip_macro #(.DEPTH(32), .WORD(46)) u_flip (.clk(rclk), .read(ren_in), .addr(raddr_in));
 bind fakeregfile_64x64 pfd_ram_flip_macro #(.DEPTH(64), .WORD(64)) u_flip (.clk(rclk), .read(ren_in), .addr(raddr_in));

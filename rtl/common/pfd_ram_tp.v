@@ -18,17 +18,18 @@ module pfd_ram_tp #(
   localparam integer WORD_W = WIDTH + PARITY_W;
   localparam integer FLOP_BITS_MAX = 4096;
   localparam integer USE_FLOPS = (DEPTH * WORD_W <= FLOP_BITS_MAX) ? 1 : 0;
-  localparam integer MACRO_KINDS = 3;
+  localparam integer MACRO_KINDS = 2;
   localparam integer ROWS_MAX = 8;
 
   // constant functions run only at elaboration, so they are left out of coverage
   /* verilator coverage_off */
   // register file table: depth, width and placed area with halo (um^2) plus 400
+  // fakeregfile_128x64 is left out because the router cannot reach its pins: their ends stop
+  // 0.024 um short of the macro's M4 supply straps, which left shorts along every pin edge
   function integer macro_depth(input integer kind);
     begin
       case (kind)
-        0: macro_depth = 128;
-        1: macro_depth = 64;
+        0: macro_depth = 64;
         default: macro_depth = 32;
       endcase
     end
@@ -37,7 +38,7 @@ module pfd_ram_tp #(
   function integer macro_width(input integer kind);
     begin
       case (kind)
-        0, 1: macro_width = 64;
+        0: macro_width = 64;
         default: macro_width = 46;
       endcase
     end
@@ -46,8 +47,7 @@ module pfd_ram_tp #(
   function integer macro_cost(input integer kind);
     begin
       case (kind)
-        0: macro_cost = 865;
-        1: macro_cost = 796;
+        0: macro_cost = 796;
         default: macro_cost = 610;
       endcase
     end
@@ -132,7 +132,7 @@ module pfd_ram_tp #(
 
       // deeper arrays are built by their owner from one-port banks
       if (ROWS > ROWS_MAX) begin : g_too_deep
-        pfd_ram_tp_over_1024_words_above_4096_bits u_error ();
+        pfd_ram_tp_over_512_words_above_4096_bits u_error ();
       end
 
       // address split
@@ -171,19 +171,6 @@ module pfd_ram_tp #(
 
           case (KIND)
             0: begin : g_macro
-              fakeregfile_128x64 u_macro (
-                  .rclk     (clk),
-                  .wclk     (clk),
-                  .ren_in   (row_read),
-                  .wen_in   (row_write),
-                  .raddr_in (read_macro_addr),
-                  .waddr_in (write_macro_addr),
-                  .wdata_in (column_wdata),
-                  .wmask_in ({MACRO_WIDTH{1'b1}}),
-                  .rdata_out(column_rdata)
-              );
-            end
-            1: begin : g_macro
               fakeregfile_64x64 u_macro (
                   .rclk     (clk),
                   .wclk     (clk),

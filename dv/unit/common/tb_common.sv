@@ -468,12 +468,12 @@ module tb_common;
     tp_write(0, 5, data);
     tp_read_check(0, 5, data, 1'b0, "flops rewritten");
 
-    // fakeregfile_128x64, 2 rows x 2 columns, word 150 in row 1
+    // fakeregfile_64x64, 4 rows x 2 columns, word 150 in row 2
     data = random_word(100);
     tp_write(1, 150, data);
     tp_read_check(1, 150, data, 1'b0, "macros clean");
-    u_ram_tp_macros.g_macros.g_row[1].g_col[1].g_macro.u_macro.mem[150-128][80-64] =
-        ~u_ram_tp_macros.g_macros.g_row[1].g_col[1].g_macro.u_macro.mem[150-128][80-64];
+    u_ram_tp_macros.g_macros.g_row[2].g_col[1].g_macro.u_macro.mem[150-128][80-64] =
+        ~u_ram_tp_macros.g_macros.g_row[2].g_col[1].g_macro.u_macro.mem[150-128][80-64];
     tp_read_check(1, 150, data ^ (TpWidthMax'(1) << 80), 1'b1, "macros data bit");
     tp_write(1, 150, data);
     tp_read_check(1, 150, data, 1'b0, "macros rewritten");
