@@ -252,7 +252,8 @@ ctl_trellis_table        out   1            TRELLIS_ADDR table
 ctl_trellis_state        out   4            TRELLIS_ADDR state
 ctl_trellis_branch       out   3            TRELLIS_ADDR branch
 ctl_trellis_wdata        out   16           TRELLIS_DATA bits 15:0
-dec_trellis_rdata        in    16           entry at the TRELLIS_ADDR fields, combinational
+dec_trellis_rdata        in    32           entry of each table at the TRELLIS_ADDR state and
+                                            branch, table 1 in bits 31:16, combinational
 sch_parity_err           in    1            pulse, a parity error was seen
 fft_inv_sat              in    2            saturated inverse outputs this cycle
 sch_busy_rx              in    1            a job is receiving

@@ -141,7 +141,7 @@ module pfd_ctl (
   output wire [3:0] ctl_trellis_state;
   output wire [2:0] ctl_trellis_branch;
   output wire [TRELLIS_W-1:0] ctl_trellis_wdata;
-  input wire [TRELLIS_W-1:0] dec_trellis_rdata;
+  input wire [2*TRELLIS_W-1:0] dec_trellis_rdata;
   input wire sch_parity_err;
   input wire [1:0] fft_inv_sat;
   input wire sch_busy_rx;

@@ -179,7 +179,7 @@ module pfd_ctl_regs (
   output wire [3:0] ctl_trellis_state;
   output wire [2:0] ctl_trellis_branch;
   output wire [TRELLIS_W-1:0] ctl_trellis_wdata;
-  input wire [TRELLIS_W-1:0] dec_trellis_rdata;
+  input wire [2*TRELLIS_W-1:0] dec_trellis_rdata;
   input wire sch_busy_rx;
   input wire sch_busy_proc;
 
@@ -389,6 +389,9 @@ module pfd_ctl_regs (
     end
   end
 
+  // both tables' entries come from pfd_dec, so that the table bit stays out of that unit's path
+  wire [TRELLIS_W-1:0] trellis_rdata = dec_trellis_rdata[trellis_table_q*TRELLIS_W+:TRELLIS_W];
+
   always @* begin
     rd_err  = 1'b0;
     rd_data = {DATA_W{1'b0}};
@@ -422,7 +425,7 @@ module pfd_ctl_regs (
       ADDR_PERM_VALID: rd_data = {ilv_perm_kind, ilv_perm_valid};
       ADDR_TRELLIS_ADDR:
       rd_data = {21'd0, trellis_branch_q, trellis_state_q, 3'd0, trellis_table_q};
-      ADDR_TRELLIS_DATA: rd_data = {16'd0, dec_trellis_rdata & TRELLIS_MASK};
+      ADDR_TRELLIS_DATA: rd_data = {16'd0, trellis_rdata & TRELLIS_MASK};
       ADDR_CNT_JOBS: rd_data = cnt_jobs;
       ADDR_CNT_CRC_FAIL: rd_data = cnt_crc_fail;
       ADDR_CNT_PIVOT: rd_data = cnt_pivot;

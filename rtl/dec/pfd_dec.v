@@ -73,7 +73,7 @@ module pfd_dec (
   input wire [STATE_W-1:0] ctl_trellis_state;
   input wire [WAY_W-1:0] ctl_trellis_branch;
   input wire [TRELLIS_W-1:0] ctl_trellis_wdata;
-  output wire [TRELLIS_W-1:0] dec_trellis_rdata;
+  output wire [TABLES*TRELLIS_W-1:0] dec_trellis_rdata;
   output wire [LANES-1:0] dec_ext_valid;
   output wire [LANES*STEP_W-1:0] dec_ext_step;
   output wire [LANES*LLR_PAIR_W-1:0] dec_ext_data;
@@ -165,7 +165,7 @@ module pfd_dec (
     end
   endgenerate
 
-  assign dec_trellis_rdata = table_rdata[ctl_trellis_table*TRELLIS_W+:TRELLIS_W];
+  assign dec_trellis_rdata = table_rdata;
 
   // lanes
   wire [           LANES-1:0] send_valid;

@@ -251,7 +251,7 @@ module pfd_top (
   wire dec_bits_idle;
   wire dec_bits_beat;
   wire dec_perr;
-  wire [TRELLIS_W-1:0] dec_trellis_rdata;
+  wire [2*TRELLIS_W-1:0] dec_trellis_rdata;
 
   // pfd_sch outputs
   wire sch_job_take;

@@ -22,7 +22,7 @@
   logic [  3:0] ctl_trellis_state;
   logic [  2:0] ctl_trellis_branch;
   logic [ 15:0] ctl_trellis_wdata;
-  wire  [ 15:0] dec_trellis_rdata;
+  wire  [ 31:0] dec_trellis_rdata;
   wire  [  1:0] dec_ext_valid;
   wire  [ 19:0] dec_ext_step;
   wire  [ 31:0] dec_ext_data;
@@ -601,11 +601,11 @@
       ctl_trellis_state  = entry[6:3];
       ctl_trellis_branch = entry[2:0];
       #1;
-      check(dec_trellis_rdata == (words[entry] & TableReadMask), $sformatf(
+      check(dec_trellis_rdata[table_index*16+:16] == (words[entry] & TableReadMask), $sformatf(
             "table %0d entry %0d reads %h, expected %h",
             table_index,
             entry,
-            dec_trellis_rdata,
+            dec_trellis_rdata[table_index*16+:16],
             words[entry]
             ));
     end
