@@ -1214,12 +1214,12 @@ hard decisions        pfd_dec  2 per lane, 1,024 x 3 bits         lane, m_axis_b
 cycle, and the time-domain soft symbols are read by the bias of one user while the gather writes
 another's, so these port maps give the reader and the writer their full rates.
 
-The block places 155 macros. ``pfd_ctl``, ``pfd_slv`` and ``pfd_map`` keep their state in flops.
+The block places 173 macros. ``pfd_ctl``, ``pfd_slv`` and ``pfd_map`` keep their state in flops.
 
 ======== ====== ===================================================================
 unit     macros shapes
 ======== ====== ===================================================================
-pfd_fft  34     16 ``fakeram_256x128``, 18 ``fakeregfile_128x64``
+pfd_fft  52     16 ``fakeram_256x128``, 36 ``fakeregfile_64x64``
 pfd_ic   3      3 ``fakeregfile_64x64``
 pfd_ilv  48     16 ``fakeram7_256x256``, 16 ``fakeram_256x64``, 16 ``fakeram7_2048x39``
 pfd_dec  10     10 ``fakeregfile_64x64``
