@@ -216,9 +216,9 @@ UB-2    medium   The assembled timing reads only the units'     Not fixed. Liste
                  parasitics, so a net between two units has no  the slack that the assembled timing leaves
                  delay, and each crossing is up to 100 ps       against the 100 ps budget.
                  optimistic against the wire budget.
-UB-3    medium   m_axis_bits_tready passes through pfd_dec to   Not fixed. Ports of pfd_top are left out of   not covered
-                 dec_bits_beat and into pfd_sch flops. Each     the assembled timing, and pfd_dec has no
-                 layout times only its half, so a late dec tree layout. Listed in the known issues.
+UB-3    medium   m_axis_bits_tready passes through pfd_dec to   pfd_sch takes m_axis_bits_tready from the     top-watchdog-sim, top-flush-*
+                 dec_bits_beat and into pfd_sch flops. Each     block port and dec_bits_valid from pfd_dec,
+                 layout times only its half, so a late dec tree so the path lies in one unit.
                  is not seen.
 UB-4    medium   X and J are pushed but not taken, X is         The bound counts from the retirement of the   top-abort-sim (bound met
                  aborted, J is taken and aborted at cycle c. J  last job taken for binding before the job.    by every stopped job)

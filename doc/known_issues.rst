@@ -67,9 +67,7 @@ Weaknesses
   clock tree that delivers the edge to those flops of every unit at the same time (UB-1). No such
   tree has been built. ``make pnr-assembled`` models it by delaying each laid-out unit's clock port,
   times the paths between laid-out units only, and gives the nets between units no delay, so it
-  does not use the 100 ps wire budget of each crossing (UB-2). Paths from a port of ``pfd_top``
-  through two units, such as ``m_axis_bits_tready`` through ``pfd_dec`` into ``pfd_sch``, are
-  timed by neither unit's layout end to end (UB-3).
+  does not use the 100 ps wire budget of each crossing (UB-2).
 - ``top-reset-short-pulse`` applies its pulses while the ports are idle, because several testbench
   models clear their state only when they sample ``rst_n`` low. A pulse between two edges in
   mid-traffic is not tested, and the reset checkers do not judge the first edge after time zero.

@@ -837,7 +837,7 @@ sch_rel_valid            in    2            pulse per lane, decision on the deco
 sch_rel_send             in    2            per lane, send the packet (else drop the block)
 sch_rel_header           in    64           per lane, header word of the packet
 dec_bits_idle            out   1            no packet pending or in flight
-dec_bits_beat            out   1            a word is taken on ``m_axis_bits``
+dec_bits_valid           out   1            ``m_axis_bits_tvalid``
 sch_dec_drop             in    1            pulse, drop every packet not yet started
 dec_perr                 out   1            pulse, parity error
 ======================== ===== ============ =================================================
@@ -970,7 +970,8 @@ ilv_assign_ready         in    1              for the lane on ``sch_assign_lane`
 ilv_gather_*             in                   gather beats
 dec_done_*               in                   decoded blocks
 dec_bits_idle            in    1              packets have left
-dec_bits_beat            in    1              a word left on ``m_axis_bits``
+dec_bits_valid           in    1              ``m_axis_bits_tvalid`` of ``pfd_dec``
+m_axis_bits_tready       in    1              the block port, for the words taken
 fft_rx_beat              in    2              per slot, a beat of the unreported job's block
 sch_job_waiting          out   1              ``ctl_job_valid`` of the previous cycle, a
                                               pushed job has not been taken
@@ -1118,10 +1119,12 @@ as a job with no user going on does. The next job is not affected.
 
 The processing watchdog counts cycles without progress while a job is processed and
 ``ctl_proc_timeout`` is not zero. It restarts when the job leaves the head of the ring for
-processing, when ``ctl_proc_timeout`` changes, and in every cycle with a pass position issued, ``fft_fwd_valid``, ``fft_inv_valid``,
-``ilv_gather_valid``, ``dec_done_valid`` or ``dec_bits_beat``. It keeps counting after a parity
-error or an abort, so a failed job whose pipeline is stuck is flushed as well. An expiry in the
-cycle in which the job leaves its drain does not flush it.
+processing, when ``ctl_proc_timeout`` changes, and in every cycle with a pass position issued,
+``fft_fwd_valid``, ``fft_inv_valid``, ``ilv_gather_valid``, ``dec_done_valid`` or a word taken on
+``m_axis_bits`` (``dec_bits_valid`` with ``m_axis_bits_tready``). The scheduler takes that ready from
+the block port itself, so that no path runs from a port through ``pfd_dec`` into its flops. It keeps
+counting after a parity error or an abort, so a failed job whose pipeline is stuck is flushed as
+well. An expiry in the cycle in which the job leaves its drain does not flush it.
 
 The expiry is registered in ``proc_clear``, which stays high until the cycle after the job's
 ``sch_retire_valid``. While it is high, ``pfd_sch`` masks every valid and ready input of the

@@ -28,7 +28,7 @@ module pfd_dec (
     sch_rel_send,
     sch_rel_header,
     dec_bits_idle,
-    dec_bits_beat,
+    dec_bits_valid,
     sch_dec_drop,
     dec_perr,
     m_axis_bits_tvalid,
@@ -87,7 +87,7 @@ module pfd_dec (
   input wire [LANES-1:0] sch_rel_send;
   input wire [LANES*PFD_BITS_W-1:0] sch_rel_header;
   output wire dec_bits_idle;
-  output wire dec_bits_beat;
+  output wire dec_bits_valid;
   input wire sch_dec_drop;
   output wire dec_perr;
   output wire m_axis_bits_tvalid;
@@ -344,9 +344,10 @@ module pfd_dec (
       .m_axis_bits_tready(m_axis_bits_tready),
       .m_axis_bits_tdata (m_axis_bits_tdata),
       .m_axis_bits_tlast (m_axis_bits_tlast),
-      .beat              (dec_bits_beat),
       .idle              (dec_bits_idle)
   );
+
+  assign dec_bits_valid = m_axis_bits_tvalid;
 
   // parity errors
   reg perr_q;

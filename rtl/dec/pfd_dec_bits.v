@@ -19,7 +19,6 @@ module pfd_dec_bits (
     m_axis_bits_tready,
     m_axis_bits_tdata,
     m_axis_bits_tlast,
-    beat,
     idle
 );
 
@@ -68,7 +67,6 @@ module pfd_dec_bits (
   input wire m_axis_bits_tready;
   output wire [WORD_W-1:0] m_axis_bits_tdata;
   output wire m_axis_bits_tlast;
-  output wire beat;
   output wire idle;
 
   // release order, lower user first when both lanes release in one cycle
@@ -239,7 +237,6 @@ module pfd_dec_bits (
   assign m_axis_bits_tvalid = fifo_out_valid;
   assign m_axis_bits_tdata = fifo_out_data[WORD_W-1:0];
   assign m_axis_bits_tlast = fifo_out_data[WORD_W];
-  assign beat = fifo_pop;
   assign idle = queue_empty && phase_q == PH_IDLE && !pending_q && !fifo_out_valid;
 
   wire unused_fifo_ready = fifo_in_ready;

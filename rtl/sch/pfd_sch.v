@@ -123,7 +123,8 @@ module pfd_sch (
     sch_rel_send,
     sch_rel_header,
     dec_bits_idle,
-    dec_bits_beat,
+    dec_bits_valid,
+    m_axis_bits_tready,
     sch_dec_drop,
     sch_flush,
     dec_perr
@@ -263,7 +264,8 @@ module pfd_sch (
   output wire [LANES-1:0] sch_rel_send;
   output wire [LANES*PFD_BITS_W-1:0] sch_rel_header;
   input wire dec_bits_idle;
-  input wire dec_bits_beat;
+  input wire dec_bits_valid;
+  input wire m_axis_bits_tready;
   output wire sch_dec_drop;
   output wire sch_flush;
   input wire dec_perr;
@@ -451,8 +453,10 @@ module pfd_sch (
   wire gather_valid = ilv_gather_valid && proc_open;
   wire [LANES-1:0] done_valid = dec_done_valid & {LANES{proc_open}};
   wire parity_event = (est_perr || buf_perr || fft_perr || ic_perr || ilv_perr || dec_perr) && proc_open;
+  // a word taken on m_axis_bits, from the port's own ready, so that no port path runs through pfd_dec
+  wire bits_beat = dec_bits_valid && m_axis_bits_tready;
   wire progress = sch_pass_valid || fwd_valid || inv_valid || gather_valid || (|done_valid) ||
-      dec_bits_beat;
+      bits_beat;
 
   pfd_sch_seq u_seq (
       .clk              (clk),

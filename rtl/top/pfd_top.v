@@ -249,7 +249,7 @@ module pfd_top (
   wire [LANES*USER_W-1:0] dec_done_user;
   wire [LANES-1:0] dec_done_crc;
   wire dec_bits_idle;
-  wire dec_bits_beat;
+  wire dec_bits_valid;
   wire dec_perr;
   wire [2*TRELLIS_W-1:0] dec_trellis_rdata;
 
@@ -638,7 +638,7 @@ module pfd_top (
       .sch_rel_send        (sch_rel_send),
       .sch_rel_header      (sch_rel_header),
       .dec_bits_idle       (dec_bits_idle),
-      .dec_bits_beat       (dec_bits_beat),
+      .dec_bits_valid      (dec_bits_valid),
       .sch_dec_drop        (sch_dec_drop),
       .dec_perr            (dec_perr),
       .ctl_trellis_wr_valid(ctl_trellis_wr_valid),
@@ -779,7 +779,8 @@ module pfd_top (
       .sch_rel_send         (sch_rel_send),
       .sch_rel_header       (sch_rel_header),
       .dec_bits_idle        (dec_bits_idle),
-      .dec_bits_beat        (dec_bits_beat),
+      .dec_bits_valid       (dec_bits_valid),
+      .m_axis_bits_tready   (m_axis_bits_tready),
       .sch_dec_drop         (sch_dec_drop),
       .sch_flush            (sch_flush),
       .dec_perr             (dec_perr)

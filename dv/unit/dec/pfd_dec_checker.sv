@@ -20,7 +20,7 @@ module pfd_dec_checker (
     input logic [ 1:0] sch_rel_send,
     input logic        sch_dec_drop,
     input logic        dec_bits_idle,
-    input logic        dec_bits_beat,
+    input logic        dec_bits_valid,
     input logic [ 1:0] lane0_buffer0,
     input logic [ 1:0] lane0_buffer1,
     input logic [ 1:0] lane1_buffer0,
@@ -133,8 +133,8 @@ module pfd_dec_checker (
   else $error("m_axis_bits beat changed while stalled");
 
   beat_is_handshake :
-  assert property (dec_bits_beat == (m_axis_bits_tvalid && m_axis_bits_tready))
-  else $error("dec_bits_beat differs from the m_axis_bits handshake");
+  assert property (dec_bits_valid == m_axis_bits_tvalid)
+  else $error("dec_bits_valid differs from m_axis_bits_tvalid");
 
   // packet drop
   localparam logic [1:0] Sending = 2'd3;
@@ -293,7 +293,7 @@ bind pfd_dec pfd_dec_checker u_dec_checker (
     .sch_rel_send        (sch_rel_send),
     .sch_dec_drop        (sch_dec_drop),
     .dec_bits_idle       (dec_bits_idle),
-    .dec_bits_beat       (dec_bits_beat),
+    .dec_bits_valid      (dec_bits_valid),
     .lane0_buffer0       (g_lane[0].u_hd.state_q[0]),
     .lane0_buffer1       (g_lane[0].u_hd.state_q[1]),
     .lane1_buffer0       (g_lane[1].u_hd.state_q[0]),

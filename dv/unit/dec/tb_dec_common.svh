@@ -36,7 +36,7 @@
   logic [  1:0] sch_rel_send;
   logic [ 63:0] sch_rel_header;
   wire          dec_bits_idle;
-  wire          dec_bits_beat;
+  wire          dec_bits_valid;
   logic         sch_dec_drop;
   wire          dec_perr;
   wire          m_axis_bits_tvalid;
@@ -76,7 +76,7 @@
       .sch_rel_send        (sch_rel_send),
       .sch_rel_header      (sch_rel_header),
       .dec_bits_idle       (dec_bits_idle),
-      .dec_bits_beat       (dec_bits_beat),
+      .dec_bits_valid      (dec_bits_valid),
       .sch_dec_drop        (sch_dec_drop),
       .dec_perr            (dec_perr),
       .m_axis_bits_tvalid  (m_axis_bits_tvalid),
