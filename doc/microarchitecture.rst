@@ -253,7 +253,8 @@ ctl_trellis_state        out   4            TRELLIS_ADDR state
 ctl_trellis_branch       out   3            TRELLIS_ADDR branch
 ctl_trellis_wdata        out   16           TRELLIS_DATA bits 15:0
 dec_trellis_rdata        in    32           entry of each table at the TRELLIS_ADDR state and
-                                            branch, table 1 in bits 31:16, combinational
+                                            branch, table 1 in bits 31:16, registered in
+                                            pfd_dec a cycle after the fields
 sch_parity_err           in    1            pulse, a parity error was seen
 fft_inv_sat              in    2            saturated inverse outputs this cycle
 sch_busy_rx              in    1            a job is receiving
@@ -269,7 +270,8 @@ module             contents
 ================== ==========================================================================
 ``pfd_ctl``        the unit's ports and the five modules below, connected by name
 ``pfd_ctl_axi``    the AXI4-Lite slave, which holds one write and one read and executes them
-                   one at a time
+                   one at a time, a read no earlier than the third cycle after a write, when
+                   the pulses of the write and a trellis entry it wrote have been registered
 ``pfd_ctl_regs``   address decode, the refusals, the control and descriptor registers, the
                    pulses to the other units and the read multiplexer
 ``pfd_ctl_desc``   the pushed descriptor and its validation, registered one cycle ahead of

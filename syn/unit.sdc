@@ -19,7 +19,7 @@ set launch_default 1400
 #   ilv_perm_valid -> pfd_ctl -> ctl_job_desc
 #   sch_assign_lane -> pfd_ilv -> ilv_assign_ready -> pfd_sch -> sch_assign_valid -> pfd_ilv
 #   ilv_gather_valid -> pfd_fft -> fft_fwd_idle -> pfd_sch -> sch_fwd_start/src/shift -> pfd_fft
-#   ctl_trellis_state/branch -> pfd_dec -> dec_trellis_rdata -> pfd_ctl
+# and the trellis read address launches early for the 128-entry read multiplexers of pfd_dec
 set launch_budgets {
   sch_job_take        1800
   ilv_perm_valid*     400

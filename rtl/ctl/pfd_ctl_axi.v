@@ -81,6 +81,7 @@ module pfd_ctl_axi (
   reg  [       1:0] r_resp_q;
   reg  [DATA_W-1:0] r_data_q;
   reg               wr_exec_prev_q;
+  reg               wr_exec_older_q;
   reg               open_q;
 
   wire              unused_prot = ^{s_axi_awprot, s_axi_arprot};
@@ -103,10 +104,10 @@ module pfd_ctl_axi (
   wire w_take = s_axi_wvalid && s_axi_wready;
   wire ar_take = s_axi_arvalid && s_axi_arready;
 
-  // a read waits out the cycle of a write and the one after it, so that the
-  // registered pulses of that write have reached the other units
+  // a read waits out the cycle of a write and the two after it, so that the registered pulses of
+  // that write have reached the other units and a trellis entry written in pfd_dec its read register
   assign wr_exec = aw_held_q && w_held_q;
-  wire rd_exec = ar_held_q && !wr_exec && !wr_exec_prev_q;
+  wire rd_exec = ar_held_q && !wr_exec && !wr_exec_prev_q && !wr_exec_older_q;
 
   // write address and data
   always @(posedge clk or negedge rst_n) begin
@@ -140,11 +141,13 @@ module pfd_ctl_axi (
   // write response
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      b_valid_q      <= 1'b0;
-      b_resp_q       <= RESP_OKAY;
-      wr_exec_prev_q <= 1'b0;
+      b_valid_q       <= 1'b0;
+      b_resp_q        <= RESP_OKAY;
+      wr_exec_prev_q  <= 1'b0;
+      wr_exec_older_q <= 1'b0;
     end else begin
-      wr_exec_prev_q <= wr_exec;
+      wr_exec_prev_q  <= wr_exec;
+      wr_exec_older_q <= wr_exec_prev_q;
       if (wr_exec) begin
         b_valid_q <= 1'b1;
         b_resp_q  <= wr_err ? RESP_SLVERR : RESP_OKAY;

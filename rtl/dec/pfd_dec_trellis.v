@@ -152,7 +152,18 @@ module pfd_dec_trellis (
     rd_word[FIELD_CODE+:CODE_W] = code_q[rd_index*CODE_W+:CODE_W];
   end
 
-  assign rd_data = rd_word;
+  // registered, because the entries are spread over the unit and the read leaves it for pfd_ctl
+  reg [DATA_W-1:0] rd_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_data_q <= reset_words[DATA_W-1:0];
+    end else begin
+      rd_data_q <= rd_word;
+    end
+  end
+
+  assign rd_data = rd_data_q;
 
   // predecessor build: entries in state order, each new source of a next state takes the next
   // predecessor slot and a parallel branch adds its code symbol to the source's slot

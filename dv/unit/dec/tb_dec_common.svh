@@ -600,6 +600,7 @@
       ctl_trellis_table  = table_index;
       ctl_trellis_state  = entry[6:3];
       ctl_trellis_branch = entry[2:0];
+      @(posedge clk);
       #1;
       check(dec_trellis_rdata[table_index*16+:16] == (words[entry] & TableReadMask), $sformatf(
             "table %0d entry %0d reads %h, expected %h",
