@@ -45,9 +45,10 @@ for unit in "$@"; do
   for corner in WC BC; do
     libs=$(awk -v c="$corner" '$1 == c { $1 = ""; print }' "$base/pnr_libs.txt")
     lefs=$(awk '$1 == "LEFS" { $1 = ""; print }' "$base/pnr_libs.txt")
+    # the routed pfd_slv took 21 minutes a corner beside other layouts
     out=$(CHECK_LEFS="$lefs" CHECK_LIBS="$libs" CHECK_DEF=$results/6_final.def \
       CHECK_SDC=$results/6_final.sdc CHECK_SPEF=$results/6_final.spef \
-      timeout 1800 openroad -no_init -exit "$check_script" 2>&1 | grep '^check ')
+      timeout 5400 openroad -no_init -exit "$check_script" 2>&1 | grep '^check ')
     for field in setup_wns setup_tns hold_wns; do
       slack[$corner.$field]=$(awk -v f="$field" '$2 == f { print $3 }' <<<"$out")
     done
