@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # usage: tools/pnr_equiv.sh PNR_DIR UNIT   (from the repository root)
-# environment: EQUIV_WALL (seconds, 1800 by default), EQUIV_THREADS (2 by default)
+# environment: EQUIV_WALL (seconds, 1800 by default), EQUIV_THREADS (3 by default)
 # Proves the routed netlist of pfd_UNIT equal to its RTL from reset on, with the macros compared at
 # their pins and the stages of the unit's synthesis as hints. Prints proved, differs or undecided
 # and exits 0, 1 or 2.
@@ -17,7 +17,7 @@ netlist=$base/results/asap7/$top/base/6_final.v
 stages=$base/synth/stages
 work=$base/equiv
 wall=${EQUIV_WALL:-1800}
-threads=${EQUIV_THREADS:-2}
+threads=${EQUIV_THREADS:-3}
 
 for file in "$netlist" "$base/pnr_libs.txt" "rtl/$unit.f" "$stages/hints.lec"; do
   [ -f "$file" ] || { echo "$unit undecided: $file is missing"; exit 2; }
@@ -45,13 +45,14 @@ if ! gatesyn ref --top "$top" "${boxes[@]}" -o "$work/out/ref.v" --findings "$wo
   exit 2
 fi
 
-# the stages name the macros but do not declare them, so each gets the boxes of the reference
+# The stages name the macros but do not declare them, so each gets the boxes of the reference.
+# Synthesis packs the stages of a large unit with gzip under their own names, in a form that only
+# the packed file carries, so a packed stage is told by its first bytes and left whole. Text
+# appended to it would spoil it, and eqcheck would then search without any stage.
 for stage in "$work"/out/st/*.v; do
-  cat "$work/out/ref.v.boxes" >>"$stage"
-done
-for stage in "$work"/out/st/*.v.gz; do
-  [ -f "$stage" ] || continue
-  { gzip -dc "$stage"; cat "$work/out/ref.v.boxes"; } | gzip >"$stage.new" && mv "$stage.new" "$stage"
+  if [ "$(head -c 2 "$stage" | od -An -tx1 | tr -d ' \n')" != 1f8b ]; then
+    cat "$work/out/ref.v.boxes" >>"$stage"
+  fi
 done
 
 # an x of the reference may take any value only where the findings name one
@@ -94,6 +95,11 @@ start=$SECONDS
 status=$?
 elapsed=$((SECONDS - start))
 verdict=$(grep -o 'Verdict: [A-Z ]*' "$work/eqcheck.log" | tail -n 1)
+
+# hints change no verdict, but a job that lost them is named, since large units depend on them
+if grep -q 'ladder left out' "$work/eqcheck.log"; then
+  verdict="$verdict (without the stages of synthesis)"
+fi
 case $status in
   0) echo "$unit proved in $elapsed s, without the control rule: $verdict"; exit 0 ;;
   1) echo "$unit differs after $elapsed s: $verdict"; exit 1 ;;
