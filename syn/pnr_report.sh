@@ -1,12 +1,14 @@
 #!/usr/bin/env bash
 # usage: syn/pnr_report.sh PNR_DIR UNIT...   (from the repository root)
-# Prints cells, macros, area, setup and hold slack at each corner, unrouted nets and router DRC count
-# of each laid-out unit, and fails on a missing report, an unparsed value, or a unit that misses.
+# Prints cells, macros, area, setup and hold slack at each corner, unrouted nets, ports without both
+# delays, constraint warnings and router DRC count of each laid-out unit, and fails on a missing
+# report, an unparsed value, or a unit that misses.
 set -uo pipefail
 
 dir=$1
 shift
 check_script=$(dirname "$0")/pnr_check.tcl
+constraints=$(dirname "$0")/unit.sdc
 status=0
 
 json_value() {
@@ -17,19 +19,29 @@ number() {
   [[ $1 =~ ^-?[0-9]+(\.[0-9]+)?$ ]]
 }
 
-printf '%-5s %8s %6s %10s %10s %12s %9s %10s %12s %9s %8s %5s %s\n' unit cells macros area_um2 \
-  wc_setup wc_setup_tns wc_hold bc_setup bc_setup_tns bc_hold unrouted drc result
+max() {
+  echo $(($1 > $2 ? $1 : $2))
+}
+
+format='%-5s %8s %6s %10s %10s %12s %9s %10s %12s %9s %8s %9s %8s %5s %s\n'
+printf "$format" unit cells macros area_um2 wc_setup wc_setup_tns wc_hold bc_setup bc_setup_tns bc_hold \
+  unrouted undelayed warnings drc result
 for unit in "$@"; do
   base=$dir/$unit
   logs=$base/logs/asap7/pfd_$unit/base
   results=$base/results/asap7/pfd_$unit/base
   missing=""
   for file in "$logs/6_report.json" "$logs/5_2_route.json" "$results/6_final.def" \
-    "$results/6_final.sdc" "$results/6_final.spef" "$base/pnr_libs.txt"; do
+    "$results/6_final.spef" "$base/pnr_libs.txt"; do
     [ -f "$file" ] || missing="$missing $file"
   done
   if [ -n "$missing" ]; then
     echo "$unit: missing$missing"
+    status=1
+    continue
+  fi
+  if [ "$results/6_final.def" -ot "$base/synth/pfd_$unit.v" ]; then
+    echo "$unit: the layout is older than the synthesis of the unit"
     status=1
     continue
   fi
@@ -40,24 +52,25 @@ for unit in "$@"; do
   macro_area=$(json_value "$logs/6_report.json" finish__design__instance__area__macros)
   drc=$(json_value "$logs/5_2_route.json" detailedroute__route__drc_errors)
 
-  declare -A slack=()
-  unrouted=""
+  # both corners time the routed layout against the unit constraints as written
+  declare -A check=()
   for corner in WC BC; do
     libs=$(awk -v c="$corner" '$1 == c { $1 = ""; print }' "$base/pnr_libs.txt")
     lefs=$(awk '$1 == "LEFS" { $1 = ""; print }' "$base/pnr_libs.txt")
     # the routed pfd_slv took 21 minutes a corner beside other layouts
     out=$(CHECK_LEFS="$lefs" CHECK_LIBS="$libs" CHECK_DEF=$results/6_final.def \
-      CHECK_SDC=$results/6_final.sdc CHECK_SPEF=$results/6_final.spef \
-      timeout 5400 openroad -no_init -exit "$check_script" 2>&1 | grep '^check ')
-    for field in setup_wns setup_tns hold_wns; do
-      slack[$corner.$field]=$(awk -v f="$field" '$2 == f { print $3 }' <<<"$out")
+      CHECK_SDC=$constraints CHECK_SPEF=$results/6_final.spef \
+      timeout 5400 openroad -no_init -exit "$check_script" 2>&1 | tee "$base/check_$corner.log" | grep '^check ')
+    for field in setup_wns setup_tns hold_wns unrouted undelayed_ports setup_warnings; do
+      check[$corner.$field]=$(awk -v f="$field" '$2 == f { print $3 }' <<<"$out")
     done
-    unrouted=$(awk '$2 == "unrouted" { print $3 }' <<<"$out")
   done
 
-  values=("$cells" "$macros" "$cell_area" "$macro_area" "$drc" "$unrouted" \
-    "${slack[WC.setup_wns]}" "${slack[WC.setup_tns]}" "${slack[WC.hold_wns]}" \
-    "${slack[BC.setup_wns]}" "${slack[BC.setup_tns]}" "${slack[BC.hold_wns]}")
+  counts=("${check[WC.unrouted]}" "${check[BC.unrouted]}" "${check[WC.undelayed_ports]}" \
+    "${check[BC.undelayed_ports]}" "${check[WC.setup_warnings]}" "${check[BC.setup_warnings]}")
+  values=("$cells" "$macros" "$cell_area" "$macro_area" "$drc" "${counts[@]}" \
+    "${check[WC.setup_wns]}" "${check[WC.setup_tns]}" "${check[WC.hold_wns]}" \
+    "${check[BC.setup_wns]}" "${check[BC.setup_tns]}" "${check[BC.hold_wns]}")
   parsed=1
   for value in "${values[@]}"; do
     number "$value" || parsed=0
@@ -68,15 +81,21 @@ for unit in "$@"; do
     continue
   fi
 
+  # a slack that rounds to -0.00 is still negative
   result=met
-  for value in "${slack[WC.setup_wns]}" "${slack[WC.hold_wns]}" "${slack[BC.setup_wns]}" "${slack[BC.hold_wns]}"; do
-    awk -v v="$value" 'BEGIN { exit !(v < 0) }' && result=missed
+  for value in "${check[WC.setup_wns]}" "${check[WC.hold_wns]}" "${check[BC.setup_wns]}" "${check[BC.hold_wns]}"; do
+    [[ $value == -* ]] && result=missed
   done
-  [ "$drc" -eq 0 ] && [ "$unrouted" -eq 0 ] || result=missed
+  for value in "$drc" "${counts[@]}"; do
+    [ "$value" -eq 0 ] || result=missed
+  done
   [ "$result" = met ] || status=1
   area=$(awk -v a="$cell_area" -v b="$macro_area" 'BEGIN { printf "%.0f", a + b }')
-  printf '%-5s %8s %6s %10s %10s %12s %9s %10s %12s %9s %8s %5s %s\n' "$unit" "$cells" "$macros" "$area" \
-    "${slack[WC.setup_wns]}" "${slack[WC.setup_tns]}" "${slack[WC.hold_wns]}" \
-    "${slack[BC.setup_wns]}" "${slack[BC.setup_tns]}" "${slack[BC.hold_wns]}" "$unrouted" "$drc" "$result"
+  printf "$format" "$unit" "$cells" "$macros" "$area" \
+    "${check[WC.setup_wns]}" "${check[WC.setup_tns]}" "${check[WC.hold_wns]}" \
+    "${check[BC.setup_wns]}" "${check[BC.setup_tns]}" "${check[BC.hold_wns]}" \
+    "$(max "${check[WC.unrouted]}" "${check[BC.unrouted]}")" \
+    "$(max "${check[WC.undelayed_ports]}" "${check[BC.undelayed_ports]}")" \
+    "$(max "${check[WC.setup_warnings]}" "${check[BC.setup_warnings]}")" "$drc" "$result"
 done
 exit $status
