@@ -10,14 +10,16 @@ NUM_CORES ?= $(NPROC)
 
 # units one after the other, so each run has every core
 pnr:
-	@status=0; for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
+	@status=0; \
+	for unit in $(filter-out $(PNR_UNITS),$(UNITS)); do echo "pnr: $$unit is not in PNR_UNITS"; status=1; done; \
+	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
 	syn/pnr_report.sh $(PNR_DIR) $(PNR_UNITS) || status=1; \
 	for unit in $(PNR_UNITS); do tools/pnr_equiv.sh $(PNR_DIR) $$unit || status=1; done; exit $$status
 
 # the flow's library and LEF lists go to pnr_libs.txt for the report's timing at each corner
 $(addprefix pnr-,$(UNITS)): pnr-%:
 	@test -f rtl/$*.f || { echo "pnr: rtl/$*.f is missing" >&2; exit 1; }
-	@rm -rf $(PNR_DIR)/$*/synth/stages && mkdir -p $(PNR_DIR)/$*/synth
+	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/synth
 	$(MAKE) --no-print-directory synth SYNTH_TOP=pfd_$* SYNTH_FILELIST=rtl/$*.f SYNTH_SDC=syn/unit.sdc \
 		SYNTH_DIR=$(PNR_DIR)/$*/synth SYNTH_STAGES=$(PNR_DIR)/$*/synth/stages NPROC=$(NUM_CORES)
 	cd $(PNR_DIR)/$* && \
@@ -26,10 +28,11 @@ $(addprefix pnr-,$(UNITS)): pnr-%:
 		PNR_NETLIST=$(CURDIR)/$(PNR_DIR)/$*/synth/pfd_$*.v PNR_SDC=$(CURDIR)/syn/unit.sdc" && \
 	{ $$flow PNR_MACROS="$$macros" OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(NUM_CORES) \
 		> flow.log 2>&1 || { tail -n 40 flow.log; exit 1; }; } && \
-	{ echo "WC $$($$flow -s PNR_MACROS="$$macros" print-WC_LIB_FILES | sed 's/^[A-Z_]*: *//')"; \
-	  echo "BC $$($$flow -s PNR_MACROS="$$macros" print-BC_LIB_FILES | sed 's/^[A-Z_]*: *//')"; \
-	  echo "LEFS $$($$flow -s PNR_MACROS="$$macros" print-TECH_LEF print-SC_LEF print-ADDITIONAL_LEFS | \
-		sed 's/^[A-Z_]*: *//' | tr '\n' ' ')"; } > pnr_libs.txt
+	wc_libs=$$($$flow -s PNR_MACROS="$$macros" print-WC_LIB_FILES | sed 's/^[A-Z_]*: *//') && \
+	bc_libs=$$($$flow -s PNR_MACROS="$$macros" print-BC_LIB_FILES | sed 's/^[A-Z_]*: *//') && \
+	lefs=$$($$flow -s PNR_MACROS="$$macros" print-TECH_LEF print-SC_LEF print-ADDITIONAL_LEFS | \
+		sed 's/^[A-Z_]*: *//' | tr '\n' ' ') && \
+	printf 'WC %s\nBC %s\nLEFS %s\n' "$$wc_libs" "$$bc_libs" "$$lefs" > pnr_libs.txt
 	@syn/pnr_report.sh $(PNR_DIR) $*
 	@tools/pnr_equiv.sh $(PNR_DIR) $*
 
