@@ -271,7 +271,8 @@ module             contents
 ``pfd_ctl``        the unit's ports and the five modules below, connected by name
 ``pfd_ctl_axi``    the AXI4-Lite slave, which holds one write and one read and executes them
                    one at a time, a read no earlier than the third cycle after a write, when
-                   the pulses of the write and a trellis entry it wrote have been registered
+                   the pulses of the write and a trellis entry it wrote have been registered.
+                   A held read holds off the next write address, so writes cannot starve it
 ``pfd_ctl_regs``   address decode, the refusals, the control and descriptor registers, the
                    pulses to the other units and the read multiplexer
 ``pfd_ctl_desc``   the pushed descriptor and its validation, registered one cycle ahead of

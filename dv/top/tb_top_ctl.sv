@@ -637,12 +637,78 @@
   endtask
 
   // register access types, push refusal, table write refusal and the interrupt
+  // Writes back to back, each offered as soon as the one before is answered, with a read offered
+  // in the cycle of the first. Returns the read data and how many writes were answered before it.
+  task automatic ctl_writes_with_read(input logic [11:0] write_address, input logic [31:0] write_data,
+                                      input int writes, input logic [11:0] read_address,
+                                      output logic [31:0] read_data, output int writes_before);
+    int answered = 0;
+    int issued = 1;
+    bit in_flight = 1'b1;
+    bit read_done = 1'b0;
+    bit address_now;
+    bit data_now;
+    bit read_now;
+    int waited = 0;
+    writes_before = -1;
+    read_data = 32'hx;
+    axil_acquire();
+    s_axi_awvalid = 1'b1;
+    s_axi_awaddr  = write_address;
+    s_axi_wvalid  = 1'b1;
+    s_axi_wdata   = write_data;
+    s_axi_wstrb   = 4'hf;
+    s_axi_bready  = 1'b1;
+    s_axi_arvalid = 1'b1;
+    s_axi_araddr  = read_address;
+    s_axi_rready  = 1'b1;
+    while (!(answered == writes && read_done) && waited < 50 * writes) begin
+      #(SampleDelay);
+      if (s_axi_bvalid && s_axi_bready) begin
+        check(s_axi_bresp === RespOkay, $sformatf("write %03h answered %0d", write_address, s_axi_bresp));
+        answered++;
+        in_flight = 1'b0;
+      end
+      if (s_axi_rvalid && s_axi_rready && !read_done) begin
+        read_done = 1'b1;
+        read_data = s_axi_rdata;
+        writes_before = answered;
+      end
+      address_now = s_axi_awvalid && s_axi_awready;
+      data_now = s_axi_wvalid && s_axi_wready;
+      read_now = s_axi_arvalid && s_axi_arready;
+      @(negedge clk);
+      waited++;
+      if (address_now) s_axi_awvalid = 1'b0;
+      if (data_now) s_axi_wvalid = 1'b0;
+      if (read_now) s_axi_arvalid = 1'b0;
+      if (read_done) s_axi_rready = 1'b0;
+      if (!in_flight && issued < writes) begin
+        s_axi_awvalid = 1'b1;
+        s_axi_wvalid = 1'b1;
+        issued++;
+        in_flight = 1'b1;
+      end
+    end
+    check(answered == writes && read_done, $sformatf(
+          "%0d of %0d writes to %03h answered, read of %03h answered %b", answered, writes,
+          write_address, read_address, read_done));
+    s_axi_awvalid = 1'b0;
+    s_axi_wvalid = 1'b0;
+    s_axi_arvalid = 1'b0;
+    s_axi_bready = 1'b0;
+    s_axi_rready = 1'b0;
+    axil_busy = 1'b0;
+    last_activity = cycle;
+  endtask
+
   task automatic ctl_register_test();
     logic [31:0] data;
     logic [31:0] entry;
     logic [31:0] other;
     logic [31:0] cycles_first;
     logic [31:0] cycles_largest;
+    int writes_before;
     logic [1:0] response;
     logic [11:0] address;
     logic [11:0] unmapped[8] = '{12'h044, 12'h048, 12'h068, 12'h06c, 12'h090, 12'h0a0, 12'h0fc, 12'hffc};
@@ -767,6 +833,24 @@
     read_expect(AddrTrellisData, other ^ 32'h0000_0010, 32'hffff_ffff, "16-QAM entry after a write");
     write_expect(AddrTrellisData, other, 4'hf, RespOkay);
     read_expect(AddrTrellisData, other, 32'hffff_ffff, "16-QAM entry restored");
+
+    // a write and a read offered in the same cycle: the write takes effect first
+    ctl_writes_with_read(AddrTrellisData, other ^ 32'h0000_0010, 1, AddrTrellisData, data,
+                         writes_before);
+    check(data === (other ^ 32'h0000_0010), $sformatf(
+          "TRELLIS_DATA read in the cycle of its write gives %h, expected %h", data,
+          other ^ 32'h0000_0010));
+    write_expect(AddrTrellisData, other, 4'hf, RespOkay);
+    write_expect(AddrTrellisAddr, 32'h0000_0000, 4'hf, RespOkay);
+    ctl_writes_with_read(AddrTrellisAddr, 32'h0000_0011, 1, AddrTrellisData, data, writes_before);
+    check(data === other, $sformatf(
+          "TRELLIS_DATA read in the cycle of a TRELLIS_ADDR write gives %h, expected %h", data, other));
+
+    // writes at full rate do not hold a read back
+    ctl_writes_with_read(AddrTrellisAddr, 32'h0000_0011, 12, AddrTrellisData, data, writes_before);
+    check(data === other && writes_before >= 1 && writes_before <= 2, $sformatf(
+          "read among 12 writes gives %h after %0d writes, expected %h after one or two", data,
+          writes_before, other));
 
     // push with a zero antenna mask: refused, bit 1, irq only once enabled
     write_expect(AddrDesc0, 32'h01_0000_ee | 32'(job_number[j0] - 1) << 8, 4'hf, RespOkay);

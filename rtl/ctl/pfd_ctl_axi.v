@@ -87,7 +87,8 @@ module pfd_ctl_axi (
   wire              unused_prot = ^{s_axi_awprot, s_axi_arprot};
 
   // ready from the second cycle after reset, and only while nothing of the same direction is
-  // outstanding
+  // outstanding. A held read also holds off the next write address, because writes at full rate
+  // would otherwise fill every cycle in which the read may execute.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_q <= 1'b0;
@@ -96,7 +97,7 @@ module pfd_ctl_axi (
     end
   end
 
-  assign s_axi_awready = open_q && !aw_held_q && !b_valid_q;
+  assign s_axi_awready = open_q && !aw_held_q && !b_valid_q && !ar_held_q;
   assign s_axi_wready  = open_q && !w_held_q && !b_valid_q;
   assign s_axi_arready = open_q && !ar_held_q && !r_valid_q;
 
