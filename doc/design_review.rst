@@ -9,7 +9,9 @@ added FL-1 to FL-11, and a review of the commit interlock of the permutation ban
 RS-1 comes from a layout of ``pfd_sch`` rather than from a review, and a review of the local reset
 release and the commit interlock added RV-1 to RV-3. EQ-1 comes from the routed-netlist checks and VB-1 from the
 measurement of the Verilator build. A review of the budgets of the unit boundaries, the completion
-bound with INVALID jobs ahead and the changed interface pages added UB-1 to UB-5. Each row gives the failing case, its severity,
+bound with INVALID jobs ahead and the changed interface pages added UB-1 to UB-5, and a review of
+the two-port RAM tiling, the trellis read and the read wait of the register slave added RL-1 to
+RL-5. Each row gives the failing case, its severity,
 the fix now in the specification, and the test or run that covers it.
 A test named as planned has not been written yet.
 
@@ -230,4 +232,28 @@ UB-5    low      A 20 ps low pulse on rst_n is below the        The Reset sectio
                  minimum pulse width of the reset flops (35 to  the flops' minimum pulse width.
                  321 ps at the slow corner), so it is not
                  guaranteed to reset the block.
+RL-1    medium   After the two-port RAM wrapper left out        The table gives pfd_fft 52 macros (16         make synth (173 macros)
+                 fakeregfile_128x64, the macro table still      fakeram_256x128, 36 fakeregfile_64x64) and
+                 gave pfd_fft 18 of them and the block 155      the block 173.
+                 macros, where elaboration gives 36
+                 fakeregfile_64x64 and 173.
+RL-2    medium   The README presented the synthesis, the        The README names the revision of each         not covered
+                 pfd_ctl layout and the assembled timing as     layout and says that the assembled timing
+                 runs on the RTL as committed, after the        has not been run on the current layouts.
+                 trellis read changed pfd_ctl and the macro
+                 count.
+RL-3    low      The known issue on the routing of pfd_fft      The entry is gone, since pfd_fft routes with  make pnr-fft
+                 still asked for another macro shape for the    the new shape.
+                 delay lines, which the change had made.
+RL-4    high     With a read executed no earlier than the       A held read holds off the next write          top-registers-irq-sim (a
+                 third cycle after a write, writes to CTRL at   address, so it executes in the third cycle    read among 12 writes at
+                 full rate (one every three cycles) left a      after the write before it.                    full rate)
+                 held read of ID no cycle: 100 writes in 300
+                 cycles and no rvalid.
+RL-5    medium   No test offered a TRELLIS_DATA write and a     The registers test offers a TRELLIS_DATA      top-registers-irq-sim
+                 read in the same cycle, the case for which a   write and read in the same cycle, and a
+                 read waits for the third cycle after a write.  TRELLIS_ADDR write with a TRELLIS_DATA read.
+                 With the registered tables and the previous
+                 wait the read returns the old entry (0x5371
+                 for 0xa261).
 ======= ======== ============================================== ============================================= =========================

@@ -17,23 +17,10 @@ Missed targets
   extrinsic value, against the 64 cycles the schedule allows per block (unit test ``dec-sim``).
   The 8-iteration and 5-iteration cycle targets are still met (see the README).
 - Timing. ``make synth`` meets 3.0 ns at the slow corner only by the synthesis tool's estimate of
-  the layout. ``make pnr`` has laid out ``pfd_ctl``, ``pfd_map``, ``pfd_ilv``, ``pfd_sch`` and
-  ``pfd_ic`` with the boundary budgets of ``syn/unit.sdc``, each with no negative slack at either
-  corner (README). ``pfd_fft`` does not route yet, and ``pfd_slv`` and ``pfd_dec`` have not been
-  laid out, so their timing rests on the estimate and on their share of the boundary budgets,
-  which only their synthesis has checked.
-- Routing of ``pfd_fft``. Two runs of ``make pnr-fft`` placed the unit whole (about 196,000 cells
-  from synthesis and 244,000 after placement, with 16 fakeram_256x128 and 18 fakeregfile_128x64
-  macros), but the router left 1,106 violations in the first run and 1,387 in the second, so no
-  timing was measured and no equivalence was run. The first run was made before the local reset
-  release, and the second with macro halos of 5 um in place of 2 um, a setting that the
-  configuration does not keep. Nearly all violations are spacing errors and shorts on M4 and M5
-  along the pin edges of the fakeregfile_128x64 macros of the commutators, whose pins sit at a
-  0.144 um pitch with the macro's own M4 supply straps 0.048 um inside the edge, and 797 of them
-  involve VDD or VSS. The router reported that its count no longer fell. The wider halos did not
-  help, so the next run should give these delay lines another macro shape in the RAM wrapper (the
-  three fakeregfile_64x64 of ``pfd_ic`` route clean) before the routing settings are changed.
-- Equivalence of the routed netlists. Each unit routed so far is proved equal to its RTL, but
+  the layout. Each of the eight units meets it, and the fast corner, in its own layout with the
+  boundary budgets of ``syn/unit.sdc`` (README), but the paths between the units are timed only by
+  those budgets, because the assembled block has not been timed on the current layouts.
+- Equivalence of the routed netlists. Each routed unit is proved equal to its RTL, but
   only without the checker's control rule, so glitches on the clock and the resets of the routed
   netlists are not checked. The rule refuses the stage-2 flops of ``pfd_rst_local``, which are
   alike by design, because the checker pairs them all with one register of the reference
@@ -56,18 +43,24 @@ Missed targets
 Features not yet built
 ----------------------
 
-- Layout of ``pfd_slv`` (about 520,000 cells) and ``pfd_dec`` (about 740,000 cells), whole or by
-  submodule.
+None.
 
 Weaknesses
 ----------
 
+- The layout report's checks of clock nets, of ports without both delays and of constraint
+  warnings have run on the layouts of ``pfd_ctl``, ``pfd_sch``, ``pfd_ic``, ``pfd_fft`` and
+  ``pfd_dec`` only. The layouts of ``pfd_slv``, ``pfd_map`` and ``pfd_ilv`` were reported before
+  those checks existed, on signal nets and slack, and ``pfd_map`` and ``pfd_ilv`` were not laid out
+  again after the changes to the other units.
 - The boundary budgets of ``syn/unit.sdc`` take the clock at the unit's local reset flop as the
   time at which the flops of both units see the edge, so the assembled block needs a top-level
   clock tree that delivers the edge to those flops of every unit at the same time (UB-1). No such
   tree has been built. ``make pnr-assembled`` models it by delaying each laid-out unit's clock port,
   times the paths between laid-out units only, and gives the nets between units no delay, so it
-  does not use the 100 ps wire budget of each crossing (UB-2).
+  does not use the 100 ps wire budget of each crossing (UB-2). It was last run when five units had
+  a layout, before the changes to ``pfd_ctl``, ``pfd_sch`` and ``pfd_dec``, and met at both corners
+  then.
 - ``top-reset-short-pulse`` applies its pulses while the ports are idle, because several testbench
   models clear their state only when they sample ``rst_n`` low. A pulse between two edges in
   mid-traffic is not tested, and the reset checkers do not judge the first edge after time zero.

@@ -134,28 +134,39 @@ with numpy and scipy.
 | proof of the completion bound at reduced sizes (2 users, caps of 2), each step of a job within its bound when every engine meets its latency bound | the task passes | passes, unbounded (property-directed reachability), 196 s in `make formal-pfd_sch_bound-prove` beside other runs (91 to 323 s over earlier runs) | `make formal-pfd_sch_bound-prove` |
 | processing time of every job, begin to retirement without stall cycles (`m_axis_bits` held, or a permutation bank held), against the completion bound `T` of `doc/microarchitecture.rst` | within `T` (228,805 cycles for 4 antennas, 8 users, cap 8) | 66,275 cycles, the longest | `make test-top-target-eight-iterations-sim` |
 | one-line faults of `dv/mutants/mutants.tsv`, 30 rows in all units | each killed by its test or proved equal, at most 2 waived | 28 killed or proved, 2 waived | `make mutants` |
-| synthesis at 3.0 ns, slow corner, with the fakeram macros | no negative slack | met by the layout estimate with 72 ps to spare (-360 ps before repair), 1,737,308 cells, 208,439 registers, 546,490 um2, 155 macros | `make synth` (run by `make gate-sim`) |
+| synthesis at 3.0 ns, slow corner, with the fakeram macros | no negative slack | met by the layout estimate with 55 ps to spare (-382 ps before repair), 1,739,372 cells, 208,472 registers, 549,716 um2, 173 macros | `make synth` |
 | synthesized netlist in the simulator, one QPSK user on four antennas at iteration cap 1, compared bit for bit with the model | passes | passes, 53,237 cycles in 3.6 minutes on two threads, 3.8 GB | `make gate-sim` |
 | synthesized netlist started from unknown values: control outputs known from the first rising edge in reset, ready outputs high after the fifth rising edge after the release | as specified | every control output known in every cycle, ready outputs high after the fifth edge, 12 seconds, 2.4 GB | `make gate-xstart` |
-| layout of `pfd_ctl` with the boundary budgets of `syn/unit.sdc`: worst setup slack WC / BC, worst hold slack WC / BC | no negative slack, every net routed, no DRC | 190.9 / 303.9 ps, 121.1 / 46.5 ps, 29,920 cells, 3,683 um2, 0 unrouted, 0 DRC | `make pnr-ctl` |
+| layout of `pfd_ctl` with the boundary budgets of `syn/unit.sdc`: worst setup slack WC / BC, worst hold slack WC / BC | no negative slack, every net routed, no DRC | 189.6 / 302.5 ps, 94.6 / 33.7 ps, 28,383 cells, 3,656 um2, 0 unrouted, 0 DRC | `make pnr-ctl` |
 | layout of `pfd_map` | same | 230.0 / 1,101 ps, 115.9 / 46.3 ps, 66,142 cells, 8,190 um2, 0 unrouted, 0 DRC | `make pnr-map` |
 | layout of `pfd_ilv` | same | 124.5 / 237.9 ps, 57.6 / 30.5 ps, 85,470 cells, 48 macros, 117,806 um2, 0 unrouted, 0 DRC | `make pnr-ilv` |
 | layout of `pfd_ic` | same | 89.5 / 900.4 ps, 113.0 / 44.1 ps, 186,135 cells, 3 macros, 22,901 um2, 0 unrouted, 0 DRC | `make pnr-ic` |
-| layout of `pfd_sch` | same | 63.6 / 176.1 ps, 51.9 / 32.7 ps, 92,413 cells, 60 macros, 176,219 um2, 0 unrouted, 0 DRC | `make pnr-sch` |
-| assembled block: paths between registers of the five laid-out units and the glue that cross a unit boundary, with a modelled balanced clock tree (reference flops at 120 to 664 ps at WC, 72 to 372 ps at BC) | no negative setup or hold slack at WC and BC | met: 0 setup and 0 hold violations at WC and at BC | `make pnr-assembled` |
-| routed netlist of each unit above against its RTL | proved | proved without the control rule (`tools/README.rst`): `pfd_ctl` in 11 s, `pfd_map` 61 s, `pfd_ilv` 19 s, `pfd_sch` 31 s, `pfd_ic` 273 s | `make pnr-equiv-<unit>` |
+| layout of `pfd_sch` | same | 31.3 / 174.4 ps, 39.6 / 40.6 ps, 96,098 cells, 60 macros, 176,930 um2, 0 unrouted, 0 DRC | `make pnr-sch` |
+| layout of `pfd_fft` | same | 65.3 / 238.8 ps, 92.7 / 38.2 ps, 299,570 cells, 52 macros, 67,353 um2, 0 unrouted, 0 DRC | `make pnr-fft` |
+| layout of `pfd_slv` | same | 168.3 / 1,017 ps, 78.4 / 33.5 ps, 675,016 cells, 87,526 um2, 0 unrouted, 0 DRC | `make pnr-slv` |
+| layout of `pfd_dec` | same | 335.1 / 900.1 ps, 49.8 / 40.7 ps, 908,158 cells, 10 macros, 110,208 um2, 0 unrouted, 0 DRC | `make pnr-dec` |
+| routed netlist of each unit against its RTL | proved | proved without the control rule (`tools/README.rst`): `pfd_ctl` in 6 s, `pfd_map` 61 s, `pfd_ilv` 19 s, `pfd_sch` 24 s, `pfd_ic` 322 s, `pfd_fft` 224 s, `pfd_slv` 1,112 s, `pfd_dec` 142 s (without the stages of synthesis) | `make pnr-equiv-<unit>` |
 | cover points of `dv/test_plan.rst` | every point hit | 101 of 101 hit | `make coverage` |
 | Verilator build of `tb_top` with 4 jobs, without / with coverage | none set | 150 s / 291 s at a load average of 1 to 2 / 8 to 2 (553 s without coverage at 2 to 1 before the main thread was compiled at `-O0`) | `make top-verilator-build` (`COVERAGE=1`) |
 
 The QPSK BER figures count Eb per payload bit and receive antenna over 200 to 400 blocks per point
 (`dv/ber/README.rst`). The block is far past the size of one layout run, so `make pnr` lays it out
-unit by unit from one configuration and one set of constraints (`syn/README.rst`). The synthesis
-figures come from the gate-level lane of a `.ci/run` on the RTL as committed here, and the
-gate-level tests run in every CI run. The five units in the table were laid out whole on the RTL as
-committed here, one after the other with four threads each. Their constraints give each boundary
-between two units a budget that sums to the cycle with the other side, referenced to the clock at
-the unit's flops (`syn/README.rst`). `pfd_fft` was placed whole twice but does not route, and
-`pfd_slv` and `pfd_dec` have not been laid out. The synthesis, layout and simulation tools are described in `tools/README.rst`.
+unit by unit, each of the eight units whole, from one configuration and one set of constraints
+(`syn/README.rst`), then proves each routed netlist equal to its RTL. It fails if any unit misses.
+The constraints give each boundary between two units a budget that sums to the cycle with the
+other side, referenced to the clock at the unit's flops. The synthesis figures come from `make
+synth` one change before the register slave's write address hold, which touches `pfd_ctl` alone.
+`pfd_ctl` was laid out on the RTL as committed here. The other units were laid out on earlier
+revisions, after the last change to their own RTL: `pfd_dec` and `pfd_ic` before that hold,
+`pfd_sch`, `pfd_fft` and `pfd_slv` before the registered trellis read, and `pfd_map` and `pfd_ilv`
+before any of the changes of this revision. The units were laid out two or three at a
+time with two to six threads each, not by one plain `make pnr`. The report of `pfd_ctl`, `pfd_sch`,
+`pfd_ic`, `pfd_fft` and `pfd_dec` ran with the checks of `syn/README.rst` as committed here (clock
+nets, ports without both delays, warnings of the constraint check); that of `pfd_slv`, `pfd_map` and
+`pfd_ilv` ran before those checks were added, on signal nets and slack. The proof of `pfd_slv` ran
+on three threads. The timing of the assembled block (`make pnr-assembled`) has not been run on
+these layouts. The synthesis, layout and simulation
+tools are described in `tools/README.rst`.
 
 Line and branch coverage over the Verilator runs of every unit and top-level test, with the
 generated constant tables excluded (`dv/coverage_waivers.txt`), target 90% of each in every unit,
