@@ -34,11 +34,9 @@ Missed targets
   the start from unknown values rests on the four-state simulator, which runs every test, and on
   ``make gate-xstart``.
 
-- CI time. The last run of ``.ci/run`` on a clean clone took its lint, elaboration, gate-level,
-  mutant and proof lanes 317, 4, 777, 611 and 1,233 s, while the layouts and the timing of the
-  assembled block ran beside it. Its test lane had passed 129 of its 157 tests, none failing, after
-  57 minutes, when the run was stopped, so the time of a whole run that passes on an idle machine
-  has not been measured. The aim is 30 minutes.
+- CI time. The last run of ``.ci/run`` on a clean clone passed in about 61 minutes on an idle
+  machine, against an aim of 30 minutes. Its test lane took 3,322 s, and the lint, elaboration,
+  gate-level, mutant and proof lanes 240, 2, 598, 446 and 1,058 s beside it.
 
 Features not yet built
 ----------------------

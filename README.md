@@ -134,7 +134,7 @@ with numpy and scipy.
 | proof of the completion bound at reduced sizes (2 users, caps of 2), each step of a job within its bound when every engine meets its latency bound | the task passes | passes, unbounded (property-directed reachability), 196 s in `make formal-pfd_sch_bound-prove` beside other runs (91 to 323 s over earlier runs) | `make formal-pfd_sch_bound-prove` |
 | processing time of every job, begin to retirement without stall cycles (`m_axis_bits` held, or a permutation bank held), against the completion bound `T` of `doc/microarchitecture.rst` | within `T` (228,805 cycles for 4 antennas, 8 users, cap 8) | 66,275 cycles, the longest | `make test-top-target-eight-iterations-sim` |
 | one-line faults of `dv/mutants/mutants.tsv`, 30 rows in all units | each killed by its test or proved equal, at most 2 waived | 28 killed or proved, 2 waived | `make mutants` |
-| synthesis at 3.0 ns, slow corner, with the fakeram macros | no negative slack | met by the layout estimate with 55 ps to spare (-382 ps before repair), 1,739,372 cells, 208,472 registers, 549,716 um2, 173 macros | `make synth` |
+| synthesis at 3.0 ns, slow corner, with the fakeram macros | no negative slack | met by the layout estimate with 69 ps to spare (-563 ps before repair), 1,738,913 cells, 208,472 registers, 549,972 um2, 173 macros | `make synth` (run by `make gate-sim`) |
 | synthesized netlist in the simulator, one QPSK user on four antennas at iteration cap 1, compared bit for bit with the model | passes | passes, 53,237 cycles in 3.6 minutes on two threads, 3.8 GB | `make gate-sim` |
 | synthesized netlist started from unknown values: control outputs known from the first rising edge in reset, ready outputs high after the fifth rising edge after the release | as specified | every control output known in every cycle, ready outputs high after the fifth edge, 12 seconds, 2.4 GB | `make gate-xstart` |
 | layout of `pfd_ctl` with the boundary budgets of `syn/unit.sdc`: worst setup slack WC / BC, worst hold slack WC / BC | no negative slack, every net routed, no DRC | 189.6 / 302.5 ps, 94.6 / 33.7 ps, 28,383 cells, 3,656 um2, 0 unrouted, 0 DRC | `make pnr-ctl` |
@@ -155,18 +155,18 @@ unit by unit, each of the eight units whole, from one configuration and one set 
 (`syn/README.rst`), then proves each routed netlist equal to its RTL. It fails if any unit misses.
 The constraints give each boundary between two units a budget that sums to the cycle with the
 other side, referenced to the clock at the unit's flops. The synthesis figures come from `make
-synth` one change before the register slave's write address hold, which touches `pfd_ctl` alone.
-`pfd_ctl` was laid out on the RTL as committed here. The other units were laid out on earlier
-revisions, after the last change to their own RTL: `pfd_dec` and `pfd_ic` before that hold,
-`pfd_sch`, `pfd_fft` and `pfd_slv` before the registered trellis read, and `pfd_map` and `pfd_ilv`
-before any of the changes of this revision. The units were laid out two or three at a
+synth` in the gate-level lane of a `.ci/run` on the RTL as committed here. `pfd_ctl` was laid out
+on the RTL as committed here. The other units were laid out on earlier revisions, after the last
+change to their own RTL: `pfd_dec` and `pfd_ic` before the register slave's hold of the write
+address, `pfd_sch`, `pfd_fft` and `pfd_slv` before the registered trellis read, and `pfd_map` and
+`pfd_ilv` before any of the changes of this revision. The units were laid out two or three at a
 time with two to six threads each, not by one plain `make pnr`. The report of `pfd_ctl`, `pfd_sch`,
 `pfd_ic`, `pfd_fft` and `pfd_dec` ran with the checks of `syn/README.rst` as committed here (clock
-nets, ports without both delays, warnings of the constraint check); that of `pfd_slv`, `pfd_map` and
-`pfd_ilv` ran before those checks were added, on signal nets and slack. The proof of `pfd_slv` ran
-on three threads. The timing of the assembled block (`make pnr-assembled`) has not been run on
-these layouts. The synthesis, layout and simulation
-tools are described in `tools/README.rst`.
+nets, ports without both delays, warnings of the constraint check). The report of `pfd_slv`,
+`pfd_map` and `pfd_ilv` ran before those checks were added, on signal nets and slack. The proof of
+`pfd_slv` ran on three threads. The timing of the assembled block (`make pnr-assembled`) has not
+been run on these layouts. The synthesis, layout and simulation tools are described in
+`tools/README.rst`.
 
 Line and branch coverage over the Verilator runs of every unit and top-level test, with the
 generated constant tables excluded (`dv/coverage_waivers.txt`), target 90% of each in every unit,
@@ -179,8 +179,8 @@ measured by `make coverage`, which runs the same Verilator tests as CI:
 | `pfd_ic` | 99.4% (325 of 327) | 93.0% (132 of 142) |
 | `pfd_map` | 100.0% (286 of 286) | 99.2% (121 of 122) |
 | `pfd_ilv` | 100.0% (623 of 623) | 99.4% (165 of 166) |
-| `pfd_dec` | 99.6% (546 of 548) | 100.0% (177 of 177) |
-| `pfd_ctl` | 100.0% (382 of 382) | 99.4% (169 of 170) |
+| `pfd_dec` | 99.6% (551 of 553) | 100.0% (179 of 179) |
+| `pfd_ctl` | 100.0% (389 of 389) | 99.4% (171 of 172) |
 | `pfd_sch` | 99.0% (819 of 827) | 97.5% (311 of 319) |
 | common modules | 100.0% (129 of 129) | 94.8% (55 of 58) |
 
