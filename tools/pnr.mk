@@ -6,18 +6,23 @@ PNR_UNITS ?= ctl map ilv sch ic fft slv dec
 PNR_DIR ?= build/pnr
 NUM_CORES ?= $(NPROC)
 
-.PHONY: pnr $(addprefix pnr-,$(UNITS)) $(addprefix pnr-equiv-,$(UNITS))
+.PHONY: pnr $(addprefix pnr-,$(UNITS)) $(addprefix pnr-layout-,$(UNITS)) $(addprefix pnr-equiv-,$(UNITS))
 
-# units one after the other, so each run has every core
+# units one after the other, so each run has every core, then one report and the proofs
 pnr:
 	@status=0; \
 	for unit in $(filter-out $(PNR_UNITS),$(UNITS)); do echo "pnr: $$unit is not in PNR_UNITS"; status=1; done; \
-	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
+	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-layout-$$unit || status=1; done; \
 	syn/pnr_report.sh $(PNR_DIR) $(PNR_UNITS) || status=1; \
 	for unit in $(PNR_UNITS); do tools/pnr_equiv.sh $(PNR_DIR) $$unit || status=1; done; exit $$status
 
+# one unit with its report and proof
+$(addprefix pnr-,$(UNITS)): pnr-%: pnr-layout-%
+	@syn/pnr_report.sh $(PNR_DIR) $*
+	@tools/pnr_equiv.sh $(PNR_DIR) $*
+
 # the flow's library and LEF lists go to pnr_libs.txt for the report's timing at each corner
-$(addprefix pnr-,$(UNITS)): pnr-%:
+$(addprefix pnr-layout-,$(UNITS)): pnr-layout-%:
 	@test -f rtl/$*.f || { echo "pnr: rtl/$*.f is missing" >&2; exit 1; }
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/synth
 	$(MAKE) --no-print-directory synth SYNTH_TOP=pfd_$* SYNTH_FILELIST=rtl/$*.f SYNTH_SDC=syn/unit.sdc \
@@ -33,8 +38,6 @@ $(addprefix pnr-,$(UNITS)): pnr-%:
 	lefs=$$($$flow -s PNR_MACROS="$$macros" print-TECH_LEF print-SC_LEF print-ADDITIONAL_LEFS | \
 		sed 's/^[A-Z_]*: *//' | tr '\n' ' ') && \
 	printf 'WC %s\nBC %s\nLEFS %s\n' "$$wc_libs" "$$bc_libs" "$$lefs" > pnr_libs.txt
-	@syn/pnr_report.sh $(PNR_DIR) $*
-	@tools/pnr_equiv.sh $(PNR_DIR) $*
 
 # the routed netlist against the unit's RTL, by eqcheck
 $(addprefix pnr-equiv-,$(UNITS)): pnr-equiv-%:
